@@ -1,0 +1,515 @@
+.. ============================================================================
+.. interface.rst : ports, registers and line format of Yamba-FEC
+.. ============================================================================
+
+==========================
+Yamba-FEC interface
+==========================
+
+1. Overview
+===========
+
+Yamba-FEC is a forward error correction block for one 400G slice of a
+coherent optical DSP. It encodes a 1024-bit host stream into 1024-bit coded
+line beats and decodes 1024 five-bit LLRs per line beat back into host beats
+with a per-beat fail flag. All logic runs in one clock (``i_clk``, 575 MHz)
+with one synchronous active-low reset (``i_rst_n``). APB4 runs in the same
+clock, so the block has no clock-domain crossings.
+
+Two modes share the ports. The braided mode uses two interleaved braided codes
+with extended BCH(256,239) components. The staircase mode uses a BCH(1022,990)
+staircase code over a Hamming(128,119) inner code. Section 11 lists what the
+current release does not implement.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The ports of ``yf_top`` are given in the following table. Every output is
+driven from a register unless the table says otherwise.
+
+==========================  =====  =========  ===========================================
+Port                        Dir    Width      Function
+==========================  =====  =========  ===========================================
+``i_clk``                   in     1          core clock, 575 MHz
+``i_rst_n``                 in     1          synchronous reset, active low
+``i_apb_psel``              in     1          APB4 select
+``i_apb_penable``           in     1          APB4 enable
+``i_apb_pwrite``            in     1          APB4 write
+``i_apb_paddr``             in     12         APB4 byte address
+``i_apb_pwdata``            in     32         APB4 write data
+``i_apb_pstrb``             in     4          APB4 write strobes
+``i_apb_pprot``             in     3          APB4 protection, ignored
+``o_apb_prdata``            out    32         APB4 read data (combinational)
+``o_apb_pready``            out    1          APB4 ready
+``o_apb_pslverr``           out    1          APB4 error (combinational)
+``o_irq``                   out    1          interrupt, active high, level
+``i_tx_tvalid``             in     1          host TX stream valid
+``o_tx_tready``             out    1          host TX stream ready
+``i_tx_tdata``              in     1024       host TX stream data
+``o_rx_tvalid``             out    1          host RX stream valid
+``i_rx_tready``             in     1          host RX stream ready
+``o_rx_tdata``              out    1024       host RX stream data
+``o_rx_tuser``              out    1          host RX beat failed to decode
+``o_line_tx_valid``         out    1          line TX beat valid
+``o_line_tx_data``          out    1024       line TX coded bits
+``o_line_tx_pilot``         out    128        line TX pilot symbol mask
+``i_line_rx_valid``         in     1          line RX beat valid
+``i_line_rx_llr``           in     5120       line RX LLRs, five bits each
+==========================  =====  =========  ===========================================
+
+2.2 Host streams
+----------------
+
+Both host streams follow AXI4-Stream. A transfer takes place in a cycle in
+which valid and ready are both high. Bit ``j`` of host beat ``b`` of a frame
+is information bit ``1024*b + j`` of that frame. Neither stream has
+``TLAST``, ``TKEEP`` or ``TID``, because the payload is a continuous bit
+stream.
+
+``o_tx_tready`` is low while ``i_rst_n`` is low and while the transmit
+direction is not running (section 6.2). While it runs, ``o_tx_tready`` is
+high whenever the transmit buffer has room for one host beat. The buffer
+holds at least four host beats.
+
+``o_rx_tuser`` is high with a host beat that may contain wrong bits
+(section 9).
+
+2.3 Line ports
+--------------
+
+A line beat is 128 symbols of 8 bits. Symbol ``s`` occupies bits
+``8*s`` to ``8*s+7`` of ``o_line_tx_data``. The bits of a symbol are given in
+the following table.
+
+====  ================================
+Bit   Meaning
+====  ================================
+0     X polarization, I sign
+1     X polarization, I amplitude
+2     X polarization, Q sign
+3     X polarization, Q amplitude
+4     Y polarization, I sign
+5     Y polarization, I amplitude
+6     Y polarization, Q sign
+7     Y polarization, Q amplitude
+====  ================================
+
+Each dimension takes the Gray-coded level ``(1 - 2*sign) * (3 - 2*amplitude)``,
+so an amplitude bit of 0 selects an outer level. The mapper and the demapper
+are outside the block.
+
+``o_line_tx_valid`` is either high in every cycle or low, as section 6.2
+describes. ``o_line_tx_pilot`` has bit ``s`` set when symbol ``s`` is a pilot,
+which is the case for symbols 0, 32, 64 and 96 of every beat. It is zero while
+``o_line_tx_valid`` is low.
+
+``i_line_rx_llr`` carries LLR ``i`` in bits ``5*i`` to ``5*i+4`` as a
+two's complement number. LLR ``i`` belongs to line bit ``i``. A positive
+value favours a 0 bit, zero carries no information, and -16 is treated as
+-15. The line cannot be held off. Every beat with ``i_line_rx_valid`` high is
+taken while the receive direction runs, and discarded otherwise.
+
+2.4 APB4
+--------
+
+The slave adds no wait states. ``o_apb_pready`` is high in every cycle after
+the reset has ended and low while ``i_rst_n`` is low, so no transfer completes
+during reset. A write takes effect at the end of its access phase. Read data
+reflects all writes that completed before the access phase. ``i_apb_pstrb``
+selects the bytes that a write changes. ``i_apb_pprot`` is ignored.
+
+An access to an address that section 7 does not list completes with
+``o_apb_pslverr`` high, changes nothing and reads as zero. Writes to read-only
+registers and to read-only fields are ignored without an error.
+
+3. Line format
+==============
+
+3.1 Data positions
+------------------
+
+The 124 symbols of a beat that are not pilots carry 992 data bits. Data bit
+``d`` (0 to 991) of a beat is line bit
+
+::
+
+   256 * floor(d / 248) + 8 + (d mod 248)
+
+so data bits fill the symbols after each pilot in ascending order.
+
+3.2 Frames
+----------
+
+Every frame starts with the frame alignment word (FAW) in data bits 0 to 127
+of its first beat. The FAW is the 128-bit value below, and its bit ``i`` is
+data bit ``i``.
+
+::
+
+   FAW = 0x2A6774B1_BDAD9238_5F2B9A27_8A18207F
+
+The frame layout of each mode is given in the following table. Data bits of
+a frame are numbered across its beats, 992 per beat, starting at 0.
+
+==================================  =================  ======================
+Item                                Braided            Staircase
+==================================  =================  ======================
+Frame length                        1190 beats         2268 beats
+FAW                                 data bits 0-127    data bits 0-127
+Zero pad                            data bits 128-831  none
+FEC data                            1,179,648 bits     2,249,728 bits
+Information bits                    1,022,976          1,957,888
+Host beats of information           999                1912
+==================================  =================  ======================
+
+3.3 Pilots
+----------
+
+Each polarization has its own pilot sequence ``p[n]``, which satisfies
+
+::
+
+   p[n] = p[n-2] xor p[n-6] xor p[n-7] xor p[n-10]     (n >= 10)
+
+from the generator polynomial x^10 + x^8 + x^4 + x^3 + 1. At the start of
+every frame ``p[0]`` to ``p[9]`` are bits 0 to 9 of the seed, 0x19E for X
+and 0x0D0 for Y. Pilot symbols are numbered from 0 at the start of each
+frame in transmission order, so pilot ``q`` is symbol ``32*(q mod 4)`` of
+beat ``floor(q / 4)``. Pilot ``q`` carries ``pX[2q]`` as the X I sign,
+``pX[2q+1]`` as the X Q sign, ``pY[2q]`` as the Y I sign and ``pY[2q+1]`` as
+the Y Q sign. All four amplitude bits of a pilot are 0.
+
+3.4 Scrambler
+-------------
+
+Information bits are scrambled before encoding with an additive scrambler
+that restarts at the first information bit of every frame. The scrambler
+sequence satisfies
+
+::
+
+   s[n] = s[n-28] xor s[n-31]     (n >= 31)
+
+with ``s[0]`` to ``s[30]`` all ones. Scrambled information bit ``i`` of a
+frame is information bit ``i`` xor ``s[i]``. The FAW, the pad and the pilots
+are not scrambled.
+
+4. Braided code
+===============
+
+4.1 Component code
+------------------
+
+A component is a codeword of the extended BCH(256,239) code. Its bits
+``v[0]`` to ``v[255]`` define the polynomial
+
+::
+
+   v(x) = v[0] x^254 + v[1] x^253 + ... + v[254]
+
+which is a multiple of
+
+::
+
+   g(x) = x^16 + x^14 + x^13 + x^11 + x^10 + x^9 + x^8 + x^6 + x^5 + x + 1
+
+the product of the minimal polynomials of alpha and alpha^3 in GF(2^8) with
+alpha a root of x^8 + x^4 + x^3 + x^2 + 1. ``v[255]`` is the even parity of
+``v[0]`` to ``v[254]``, so every component has an even number of ones. The
+encoder is systematic: ``v[239]`` to ``v[254]`` hold the remainder of
+``x^16 * (v[0] x^238 + ... + v[238])`` divided by ``g(x)``, with ``v[239]``
+the coefficient of x^15.
+
+4.2 Bit array
+-------------
+
+Each lane is a braided code over an array of 16 x 16 blocks. A bit is named
+``[R, r, C, c]``: block row ``R``, row ``r`` (0 to 15) in the block, block
+column ``C`` (0 to 7) and column ``c`` (0 to 15) in the block. Block rows are
+numbered from 0 at the first block row that a lane emits after the transmit
+direction starts (section 6.2), and both lanes use the same numbers.
+
+Component ``(R, r)`` takes its bits from the array as given in the following
+table, with B = 16, N = 128 and G = 3.
+
+==================  =============================================
+Component bit       Array bit
+==================  =============================================
+``k < 128``         ``[R - 21 + 2*floor(k/16), k mod 16, floor(k/16), r]``
+``k >= 128``        ``[R, r, floor((k-128)/16), (k-128) mod 16]``
+==================  =============================================
+
+Bits 128 to 238 of component ``(R, r)`` are its information bits and bits
+239 to 255 its parity, so columns 0 to 110 of each array row carry
+information and columns 111 to 127 parity. Array bits of block rows below 0
+are zero. The six block rows between a component's front and back parts are
+its guard rows.
+
+4.3 Lanes and block pairs
+-------------------------
+
+Scrambled information bit ``i`` of a frame goes to lane ``i mod 2`` as lane
+information bit ``m = floor(i/2)``. A block pair ``P`` (0 to 143) of a frame
+holds 32 rows of each lane, block rows ``2P`` and ``2P+1`` counted from the
+first block row of the frame. Lane information bit ``m`` lands in row
+``floor((m mod 3552) / 111)`` of block pair ``floor(m / 3552)``, column
+``m mod 111``.
+
+Every lane emits its rows in order, each row from column 0 to column 127.
+Lane coded bit ``n`` of a frame is therefore column ``n mod 128`` of row
+``floor((n mod 4096) / 128)`` of block pair ``floor(n / 4096)``. FEC data bit
+``f`` of a frame is lane coded bit ``floor(f/2)`` of lane ``f mod 2``.
+Every frame holds 144 block pairs, so a frame starts on an even block row of
+both lanes.
+
+4.4 Start of the code
+---------------------
+
+The code starts with block row 0 whenever the transmit direction starts. Rows
+below 0 are zero, so the first components of a lane are encoded as if 21 zero
+block rows had been sent. Both codes then run without a break across frame
+boundaries until the transmit direction stops.
+
+5. Staircase code
+=================
+
+The staircase mode is not implemented in this release (section 11). Its frame
+length and information content are fixed in section 3.2 so that the host
+beat grid is known for both modes.
+
+6. Transmit direction
+=====================
+
+6.1 Data flow
+-------------
+
+The transmit direction scrambles host beats, splits them into the two lanes,
+encodes both lanes and frames the coded bits with the FAW, the pad and the
+pilots. It emits one line beat in every cycle while it runs. The host stream
+supplies 999 beats per 1190 line beats in braided mode, 84 percent of the
+cycles, and is held off with ``o_tx_tready`` when it runs ahead.
+
+When the encoder needs information bits and no accepted host beat is waiting,
+a host beat of zeros is used in its place (an underrun). The zero beat is
+scrambled and encoded like any host beat and takes the next position in the
+host beat grid. An underrun is counted in ``CNT_TX_UNDERRUNS`` and raises
+the ``TX_UNDERRUN`` interrupt cause only if at least one host beat has been
+accepted since the transmit direction last started. Beats that are filled
+before the first host beat are not counted.
+
+Host beats are never reordered, duplicated or dropped. The transmit
+direction therefore puts host beat ``j`` (counting accepted beats and zero
+beats from its start) into host beat position ``j mod 999`` of frame
+``floor(j / 999)``.
+
+6.2 Start and stop
+------------------
+
+The transmit direction runs while ``CTRL.TX_ENABLE`` is 1 and
+``CTRL.TX_SOFT_RESET`` is 0. It starts in the first cycle in which this condition holds and stops in
+the first cycle in which it no longer holds. ``o_line_tx_valid`` rises within
+16 cycles of the start with the first beat of a frame, then stays high in
+every cycle, and is low from the cycle after the stop. A stop discards every beat and every
+host beat inside the transmit direction. A start begins a new frame, a new
+scrambler sequence and a new code from block row 0.
+
+6.3 Latency
+-----------
+
+The latency from an accepted host beat to the line is not fixed, because it
+depends on how far the host runs ahead. The transmit buffer and the line
+schedule together keep it below one frame.
+
+7. Registers
+============
+
+7.1 Register map
+----------------
+
+The registers are given in the following table. Offsets are byte addresses on
+``i_apb_paddr``. Every register is 32 bits wide, and unused bits read as 0.
+
+=======  ==============  ======  ============  ===================================
+Offset   Name            Access  Reset         Function
+=======  ==============  ======  ============  ===================================
+0x000    ``ID``          RO      0x59464543    block identifier
+0x004    ``VERSION``     RO      0x00000100    register map version
+0x008    ``CTRL``        RW      0x00000000    mode, enables, soft resets, loopback
+0x00C    ``STATUS``      RO      0x00000000    run state
+0x010    ``INT_STATUS``  W1C     0x00000000    sticky interrupt causes
+0x014    ``INT_ENABLE``  RW      0x00000000    interrupt cause enables
+0x020    ``ALIGN``       RW      0x000C0302    alignment hysteresis and tolerance
+0x024    ``PILOT_CHECK`` RW      0x00800010    pilot check window and threshold
+0x028    ``LOS_TIMEOUT`` RW      0x00000100    cycles without line valid for LOS
+0x030    ``EXT_SCALE``   RW      0x000C0A08    extrinsic scale of each soft stage
+0x060    ``CNT_CTRL``    RW      0x00000000    counter snapshot
+0x0B8    ``CNT_TX_UNDERRUNS_LO``  RO  0x00000000  TX underruns, bits 31:0
+0x0BC    ``CNT_TX_UNDERRUNS_HI``  RO  0x00000000  TX underruns, bits 47:32
+=======  ==============  ======  ============  ===================================
+
+Counters sit in pairs from offset 0x080, counter ``n`` at ``0x080 + 8*n``
+(low word) and ``0x084 + 8*n`` (high word, bits 15:0). Counter 7 is
+``CNT_TX_UNDERRUNS``. Counters 0 to 6 belong to the receive direction and
+are not mapped in this release.
+
+7.2 CTRL
+--------
+
+The fields of ``CTRL`` are given in the following table.
+
+=====  =================  =====  ==========================================
+Bits   Field              Reset  Function
+=====  =================  =====  ==========================================
+0      ``MODE``           0      0 braided, 1 staircase
+4      ``TX_ENABLE``      0      transmit direction enabled
+5      ``RX_ENABLE``      0      receive direction enabled
+8      ``TX_SOFT_RESET``  0      hold the transmit direction in reset
+9      ``RX_SOFT_RESET``  0      hold the receive direction in reset
+12     ``LOOPBACK``       0      feed TX line beats to the receiver
+=====  =================  =====  ==========================================
+
+7.3 STATUS
+----------
+
+The fields of ``STATUS`` are given in the following table.
+
+=====  ==============  ==========================================
+Bits   Field           Function
+=====  ==============  ==========================================
+0      ``TX_ACTIVE``   ``o_line_tx_valid`` is high
+1      ``TX_MODE``     mode of the code on the line
+=====  ==============  ==========================================
+
+7.4 Interrupts
+--------------
+
+``INT_STATUS`` and ``INT_ENABLE`` share the cause bits given in the following
+table. A cause is set by its event and stays set until software writes 1 to
+it. An event in the same cycle as a write of 1 to its bit leaves the bit set.
+``o_irq`` is a register that is high in exactly the cycles in which
+``INT_STATUS`` and ``INT_ENABLE`` have a common bit set.
+
+=====  ==================  ==========================================
+Bit    Cause               Event
+=====  ==================  ==========================================
+0      ``TX_UNDERRUN``     a counted underrun (section 6.1)
+=====  ==================  ==========================================
+
+Bits 1 to 6 are kept for the receive causes (lock, loss of lock, loss of
+signal, FIFO drop, signal degrade and signal fail). They read as 0 and
+writes to them are ignored in this release.
+
+7.5 Alignment and pilot check
+-----------------------------
+
+The fields of ``ALIGN``, ``PILOT_CHECK``, ``LOS_TIMEOUT`` and
+``EXT_SCALE`` are given in the following table. They configure the receive
+direction.
+
+================  =======  ===================  =====  =====================================
+Register          Bits     Field                Reset  Function
+================  =======  ===================  =====  =====================================
+``ALIGN``         3:0      ``LOCK_COUNT``       2      matches one frame apart to lock
+``ALIGN``         11:8     ``LOSS_COUNT``       3      consecutive misses to lose lock
+``ALIGN``         22:16    ``FAW_TOLERANCE``    12     FAW sign mismatches still a match
+``PILOT_CHECK``   7:0      ``WINDOW``           16     beats per pilot check window
+``PILOT_CHECK``   27:16    ``THRESHOLD``        128    bad pilot LLRs that declare LOS
+``LOS_TIMEOUT``   15:0     ``CYCLES``           256    cycles without valid that declare LOS
+``EXT_SCALE``     4:0      ``STAGE1``           8      soft stage 1 factor, value / 16
+``EXT_SCALE``     12:8     ``STAGE2``           10     soft stage 2 factor, value / 16
+``EXT_SCALE``     20:16    ``STAGE3``           12     soft stage 3 factor, value / 16
+================  =======  ===================  =====  =====================================
+
+A ``LOCK_COUNT`` or ``LOSS_COUNT`` of 0 acts as 1. A ``LOS_TIMEOUT`` of 0
+turns the timeout off.
+
+7.6 Counters
+------------
+
+Counters are 48 bits wide and saturate at their maximum. Software reads them
+through a snapshot. Writing 1 to ``CNT_CTRL.SNAPSHOT`` (bit 0) copies every
+counter into its snapshot register, and the counter registers of section 7.1
+return the snapshot. Writing 1 to ``CNT_CTRL.SNAPSHOT`` and to
+``CNT_CTRL.CLEAR`` (bit 1) together also clears every counter. An event in the
+cycle of the snapshot is not in the snapshot. With ``CLEAR`` it is counted in
+the cleared counter, so no event is lost. Both bits read as 0. Counters are
+cleared by ``i_rst_n`` only, not by the soft resets.
+
+8. Resets
+=========
+
+The only hardware reset is ``i_rst_n``. It returns every register to its
+reset value, stops both directions and clears every counter. While it is low
+no port accepts a transfer: ``o_apb_pready`` and ``o_tx_tready`` are low and
+line beats are discarded. In the first cycle after it rises, an APB access
+completes normally and the transmit direction is stopped, because
+``CTRL.TX_ENABLE`` is 0.
+
+``CTRL.TX_SOFT_RESET`` holds the transmit direction in reset. The
+configuration, the counters and the interrupt causes are kept, and APB keeps
+working. The transmit direction stops in the cycle after the access phase of
+the write. ``o_tx_tready`` and ``o_line_tx_valid`` are low from the second
+cycle after the access phase, and a host beat transferred before then is
+discarded. Clearing the bit starts the transmit direction as in section 6.2,
+and ``o_tx_tready`` can rise from the second cycle after the access phase.
+``CTRL.TX_ENABLE`` set to 0 has the same effect on the transmit direction.
+
+``CTRL.RX_SOFT_RESET`` holds the receive direction in reset in the same way.
+
+9. Receive direction
+====================
+
+9.1 Rules for the decoder windows
+---------------------------------
+
+The rules below bind the braided and staircase decoders. They are stated
+here because they decide what the reference model computes.
+
+- A decode writes back only the bits that it corrected, with a bit enable,
+  and writes the corrected value, never a toggle. A bit that no decode
+  corrected keeps its stored value.
+- When two decodes write the same bit in one beat, the later stage in
+  decoding order wins (stage 5 over stage 4, and in staircase mode the newer
+  pair over the older).
+- Every window bank is a one-port RAM that performs at most one access, a
+  read or a write, per beat. The banking and the schedule of each window are
+  chosen so that no beat asks for two accesses to one bank.
+
+9.2 Loss of signal and alarms
+-----------------------------
+
+Loss of signal (LOS) is declared while the receiver is locked by the pilot
+check of section 7.5, or when ``i_line_rx_valid`` has been low for
+``LOS_TIMEOUT.CYCLES`` consecutive core clock cycles. LOS flushes the
+receive direction like a loss of lock. The signal degrade and signal fail
+measurement interval is counted in core clock cycles, so it ends during an
+outage, and an interval that held LOS or unlocked time raises signal fail.
+
+10. Requests that meet
+======================
+
+The cases below are the places where two requests can meet on one register
+or resource, with the outcome of each.
+
+=========================================  ==========================================
+Case                                       Outcome
+=========================================  ==========================================
+Cause event and W1C write in one cycle     cause stays set
+Counter event and snapshot in one cycle    event counted after the snapshot
+Counter event and snapshot with clear      event is the first count after the clear
+Counter at its maximum and an event        counter stays at its maximum
+Soft reset write and host transfer         transfer in the same cycle is accepted and
+                                           then discarded by the stop
+Two decodes write one bit in one beat      later stage wins (section 9.1)
+=========================================  ==========================================
+
+11. Not implemented
+===================
+
+The release does not yet contain the receive direction, the staircase mode,
+the error injector or the loopback. The corresponding register fields exist,
+are stored and read back, and have no effect. The receive host port drives
+``o_rx_tvalid`` and ``o_rx_tuser`` low.

@@ -1,0 +1,198 @@
+// =============================================================================
+// yf_pkg.sv : shared types, constants and register fields
+// =============================================================================
+
+package yf_pkg;
+
+  // ===========================================================================
+  // Line and host beats
+  // ===========================================================================
+  localparam int unsigned BEAT_W           = 1024;
+  localparam int unsigned LLR_W            = 5;
+  localparam int unsigned SYMBOL_W         = 8;
+  localparam int unsigned SYMBOLS_PER_BEAT = BEAT_W / SYMBOL_W;              // 128
+  localparam int unsigned PILOT_PERIOD     = 32;
+  localparam int unsigned PILOTS_PER_BEAT  = SYMBOLS_PER_BEAT / PILOT_PERIOD;  // 4
+  localparam int unsigned DATA_PER_BEAT    = BEAT_W - PILOTS_PER_BEAT * SYMBOL_W;  // 992
+  localparam int unsigned DATA_PER_QUARTER = DATA_PER_BEAT / PILOTS_PER_BEAT;  // 248
+
+  // symbols 0, 32, 64 and 96 carry pilots
+  localparam logic [SYMBOLS_PER_BEAT-1:0] PILOT_MASK = {PILOTS_PER_BEAT{32'h0000_0001}};
+
+  typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [SYMBOLS_PER_BEAT-1:0] symbol_mask_t;
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic [BEAT_W*LLR_W-1:0] llr_beat_t;
+
+  // ===========================================================================
+  // Frame alignment word, pad and pilots
+  // ===========================================================================
+  localparam int unsigned FAW_W = 128;
+
+  // bit i is data bit i of the first beat of a frame
+  localparam logic [FAW_W-1:0] FAW = 128'h2A67_74B1_BDAD_9238_5F2B_9A27_8A18_207F;
+
+  localparam int unsigned PILOT_LFSR_W = 10;
+
+  // taps of x^10 + x^8 + x^4 + x^3 + 1, see p[n] = p[n-2]^p[n-6]^p[n-7]^p[n-10]
+  localparam logic [PILOT_LFSR_W-1:0] PILOT_SEED_X = 10'h19E;
+  localparam logic [PILOT_LFSR_W-1:0] PILOT_SEED_Y = 10'h0D0;
+
+  // generator bits consumed per beat and polarization
+  localparam int unsigned PILOT_BITS_PER_BEAT = 2 * PILOTS_PER_BEAT;  // 8
+
+  // ===========================================================================
+  // Scrambler
+  // ===========================================================================
+  // s[n] = s[n-28] ^ s[n-31], s[0] .. s[30] all ones at the first bit of a frame
+  localparam int unsigned SCRAMBLER_W = 31;
+  localparam int unsigned SCRAMBLER_TAP = 28;
+  localparam logic [SCRAMBLER_W-1:0] SCRAMBLER_SEED = '1;
+
+  // ===========================================================================
+  // Modes
+  // ===========================================================================
+  typedef enum logic {
+    MODE_BRAIDED   = 1'b0,
+    MODE_STAIRCASE = 1'b1
+  } mode_e;
+
+  // ===========================================================================
+  // Braided code
+  // ===========================================================================
+  localparam int unsigned BRD_LANES         = 2;
+  localparam int unsigned BRD_B             = 16;
+  localparam int unsigned BRD_N             = 128;
+  localparam int unsigned BRD_G             = 3;
+  localparam int unsigned BRD_COLUMNS       = BRD_N / BRD_B;        // 8 block columns
+  localparam int unsigned BRD_COMPONENT_W   = 2 * BRD_N;            // 256
+  localparam int unsigned BRD_PARITY_W      = 17;
+  localparam int unsigned BRD_BCH_PARITY_W  = 16;
+  localparam int unsigned BRD_INFO_W        = BRD_N - BRD_PARITY_W;  // 111 per row
+  localparam int unsigned BRD_SPAN          = 2 * BRD_COLUMNS + 2 * BRD_G - 1;  // 21 rows back
+  localparam int unsigned BRD_ROWS_PER_PAIR = 2 * BRD_B;            // 32
+
+  // encoder groups: four rows of one block row per lane and cycle
+  localparam int unsigned BRD_GROUP_ROWS     = 4;
+  localparam int unsigned BRD_GROUPS_PER_ROW = BRD_B / BRD_GROUP_ROWS;  // 4
+  localparam int unsigned BRD_GROUP_INFO_W   = BRD_GROUP_ROWS * BRD_INFO_W;  // 444
+  localparam int unsigned BRD_GROUP_CODED_W  = BRD_GROUP_ROWS * BRD_N;       // 512
+
+  typedef logic [BRD_LANES-1:0][BRD_GROUP_INFO_W-1:0] brd_info_group_t;
+  typedef logic [BRD_LANES-1:0][BRD_GROUP_CODED_W-1:0] brd_coded_group_t;
+
+  // eBCH(256,239) over GF(2^8), x^8 + x^4 + x^3 + x^2 + 1
+  localparam int unsigned BRD_GF_M    = 8;
+  localparam logic [BRD_GF_M:0] BRD_GF_POLY = 9'h11D;
+
+  // ===========================================================================
+  // Braided frame
+  // ===========================================================================
+  localparam int unsigned BRD_FRAME_BEATS       = 1190;
+  localparam int unsigned BRD_PAD_W             = 704;
+  localparam int unsigned BRD_FIRST_FEC_W       = DATA_PER_BEAT - FAW_W - BRD_PAD_W;  // 160
+  localparam int unsigned BRD_PAIRS_PER_FRAME   = 144;
+  localparam int unsigned BRD_GROUPS_PER_FRAME  = BRD_PAIRS_PER_FRAME * BRD_ROWS_PER_PAIR / BRD_GROUP_ROWS;  // 1152
+  localparam int unsigned BRD_FRAME_HOST_BEATS  = 999;
+
+  // ===========================================================================
+  // Staircase frame
+  // ===========================================================================
+  localparam int unsigned STC_FRAME_BEATS      = 2268;
+  localparam int unsigned STC_FRAME_HOST_BEATS = 1912;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned COUNTER_W  = 48;
+
+  localparam logic [31:0] ID_VALUE      = 32'h5946_4543;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
+
+  typedef enum logic [APB_ADDR_W-1:0] {
+    REG_ID          = 12'h000,
+    REG_VERSION     = 12'h004,
+    REG_CTRL        = 12'h008,
+    REG_STATUS      = 12'h00C,
+    REG_INT_STATUS  = 12'h010,
+    REG_INT_ENABLE  = 12'h014,
+    REG_ALIGN       = 12'h020,
+    REG_PILOT_CHECK = 12'h024,
+    REG_LOS_TIMEOUT = 12'h028,
+    REG_EXT_SCALE   = 12'h030,
+    REG_CNT_CTRL    = 12'h060,
+    REG_CNT_BASE    = 12'h080
+  } reg_addr_e;
+
+  // counters, two words each from REG_CNT_BASE
+  typedef enum logic [2:0] {
+    CNT_CORRECTED_ONES  = 3'd0,
+    CNT_CORRECTED_ZEROS = 3'd1,
+    CNT_UNCORRECTABLE   = 3'd2,
+    CNT_FAILED_BEATS    = 3'd3,
+    CNT_RX_FRAMES       = 3'd4,
+    CNT_LOCK_LOSSES     = 3'd5,
+    CNT_FIFO_DROPS      = 3'd6,
+    CNT_TX_UNDERRUNS    = 3'd7
+  } counter_e;
+
+  localparam int unsigned COUNTERS = 8;
+
+  // CTRL fields
+  localparam int unsigned CTRL_MODE          = 0;
+  localparam int unsigned CTRL_TX_ENABLE     = 4;
+  localparam int unsigned CTRL_RX_ENABLE     = 5;
+  localparam int unsigned CTRL_TX_SOFT_RESET = 8;
+  localparam int unsigned CTRL_RX_SOFT_RESET = 9;
+  localparam int unsigned CTRL_LOOPBACK      = 12;
+
+  // STATUS fields
+  localparam int unsigned STATUS_TX_ACTIVE = 0;
+  localparam int unsigned STATUS_TX_MODE   = 1;
+
+  // interrupt causes
+  localparam int unsigned INT_CAUSES      = 7;
+  localparam int unsigned INT_TX_UNDERRUN = 0;
+  localparam int unsigned INT_RX_LOCK     = 1;
+  localparam int unsigned INT_RX_LOCK_LOSS = 2;
+  localparam int unsigned INT_RX_LOS      = 3;
+  localparam int unsigned INT_FIFO_DROP   = 4;
+  localparam int unsigned INT_SD          = 5;
+  localparam int unsigned INT_SF          = 6;
+
+  // causes that have a source in this release
+  localparam logic [INT_CAUSES-1:0] INT_IMPLEMENTED = 7'b000_0001;
+
+  // ALIGN fields
+  localparam int unsigned LOCK_COUNT_W    = 4;
+  localparam int unsigned LOSS_COUNT_W    = 4;
+  localparam int unsigned FAW_TOLERANCE_W = 7;
+
+  // PILOT_CHECK and LOS_TIMEOUT fields
+  localparam int unsigned PILOT_WINDOW_W    = 8;
+  localparam int unsigned PILOT_THRESHOLD_W = 12;
+  localparam int unsigned LOS_TIMEOUT_W     = 16;
+
+  // EXT_SCALE fields, factor = value / 16
+  localparam int unsigned SOFT_STAGES = 3;
+  localparam int unsigned EXT_SCALE_W = 5;
+
+  typedef struct packed {
+    mode_e                                mode;
+    logic                                 tx_enable;
+    logic                                 rx_enable;
+    logic                                 tx_soft_reset;
+    logic                                 rx_soft_reset;
+    logic                                 loopback;
+    logic [LOCK_COUNT_W-1:0]              lock_count;
+    logic [LOSS_COUNT_W-1:0]              loss_count;
+    logic [FAW_TOLERANCE_W-1:0]           faw_tolerance;
+    logic [PILOT_WINDOW_W-1:0]            pilot_window;
+    logic [PILOT_THRESHOLD_W-1:0]         pilot_threshold;
+    logic [LOS_TIMEOUT_W-1:0]             los_timeout;
+    logic [SOFT_STAGES-1:0][EXT_SCALE_W-1:0] ext_scale;
+  } config_t;
+
+endpackage

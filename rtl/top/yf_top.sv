@@ -1,0 +1,138 @@
+// =============================================================================
+// yf_top.sv : Yamba-FEC top level
+// =============================================================================
+
+module yf_top
+  import yf_pkg::*;
+(
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+
+  // APB4
+  input  logic                  i_apb_psel,
+  input  logic                  i_apb_penable,
+  input  logic                  i_apb_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+  input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+  input  logic [3:0]            i_apb_pstrb,
+  input  logic [2:0]            i_apb_pprot,
+  output logic [APB_DATA_W-1:0] o_apb_prdata,
+  output logic                  o_apb_pready,
+  output logic                  o_apb_pslverr,
+  output logic                  o_irq,
+
+  // host TX stream
+  input  logic                  i_tx_tvalid,
+  output logic                  o_tx_tready,
+  input  beat_t                 i_tx_tdata,
+
+  // host RX stream
+  output logic                  o_rx_tvalid,
+  input  logic                  i_rx_tready,
+  output beat_t                 o_rx_tdata,
+  output logic                  o_rx_tuser,
+
+  // line TX
+  output logic                  o_line_tx_valid,
+  output beat_t                 o_line_tx_data,
+  output symbol_mask_t          o_line_tx_pilot,
+
+  // line RX
+  input  logic                  i_line_rx_valid,
+  input  llr_beat_t             i_line_rx_llr
+);
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  config_t          config_q;
+  logic             tx_run;
+  logic             tx_underrun;
+
+  yf_regs u_regs (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_apb_psel    (i_apb_psel),
+    .i_apb_penable (i_apb_penable),
+    .i_apb_pwrite  (i_apb_pwrite),
+    .i_apb_paddr   (i_apb_paddr),
+    .i_apb_pwdata  (i_apb_pwdata),
+    .i_apb_pstrb   (i_apb_pstrb),
+    .i_apb_pprot   (i_apb_pprot),
+    .o_apb_prdata  (o_apb_prdata),
+    .o_apb_pready  (o_apb_pready),
+    .o_apb_pslverr (o_apb_pslverr),
+    .o_irq         (o_irq),
+    .o_config      (config_q),
+    .o_tx_run      (tx_run),
+    .i_tx_active   (o_line_tx_valid),
+    .i_tx_underrun (tx_underrun)
+  );
+
+  // ===========================================================================
+  // Transmit direction
+  // ===========================================================================
+  logic             info_valid;
+  logic             info_ready;
+  brd_info_group_t  info_group;
+  logic             info_first;
+
+  logic             coded_valid;
+  logic             coded_ready;
+  brd_coded_group_t coded_group;
+  logic             coded_first;
+
+  yf_ingress u_ingress (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_run          (tx_run),
+    .i_tx_tvalid    (i_tx_tvalid),
+    .o_tx_tready    (o_tx_tready),
+    .i_tx_tdata     (i_tx_tdata),
+    .o_group_valid  (info_valid),
+    .i_group_ready  (info_ready),
+    .o_group_info   (info_group),
+    .o_group_first  (info_first),
+    .o_underrun     (tx_underrun)
+  );
+
+  yf_brd_enc u_brd_enc (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_run          (tx_run),
+    .i_info_valid   (info_valid),
+    .o_info_ready   (info_ready),
+    .i_info         (info_group),
+    .i_info_first   (info_first),
+    .o_coded_valid  (coded_valid),
+    .i_coded_ready  (coded_ready),
+    .o_coded        (coded_group),
+    .o_coded_first  (coded_first)
+  );
+
+  yf_txfrm u_txfrm (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_run           (tx_run),
+    .i_coded_valid   (coded_valid),
+    .o_coded_ready   (coded_ready),
+    .i_coded         (coded_group),
+    .i_coded_first   (coded_first),
+    .o_line_tx_valid (o_line_tx_valid),
+    .o_line_tx_data  (o_line_tx_data),
+    .o_line_tx_pilot (o_line_tx_pilot)
+  );
+
+  // ===========================================================================
+  // Receive direction
+  // ===========================================================================
+  // The receive units are not part of this release, so the host RX port stays
+  // idle and the line RX inputs are not read.
+  assign o_rx_tvalid = 1'b0;
+  assign o_rx_tdata  = '0;
+  assign o_rx_tuser  = 1'b0;
+
+  logic rx_unused;
+  assign rx_unused = ^{i_rx_tready, i_line_rx_valid, i_line_rx_llr, config_q};
+
+endmodule

@@ -1,0 +1,1 @@
+yf_brd_enc.sv
