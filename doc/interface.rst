@@ -115,9 +115,11 @@ taken while the receive direction runs, and discarded otherwise.
 2.4 APB4
 --------
 
-The slave adds no wait states. ``o_apb_pready`` is high in every cycle after
-the reset has ended and low while ``i_rst_n`` is low, so no transfer completes
-during reset. A write takes effect at the end of its access phase. Read data
+The slave adds no wait states. ``o_apb_pready`` is a register that is low
+while ``i_rst_n`` is low and in the first cycle after it rises, and high
+after that, so no transfer completes during reset. An access whose setup
+phase falls in the first cycle after the reset completes in its access phase
+without a wait state. A write takes effect at the end of its access phase. Read data
 reflects all writes that completed before the access phase. ``i_apb_pstrb``
 selects the bytes that a write changes. ``i_apb_pprot`` is ignored.
 
@@ -399,8 +401,9 @@ Bit    Cause               Event
 =====  ==================  ==========================================
 
 Bits 1 to 6 are kept for the receive causes (lock, loss of lock, loss of
-signal, FIFO drop, signal degrade and signal fail). They read as 0 and
-writes to them are ignored in this release.
+signal, FIFO drop, signal degrade and signal fail). In this release they read
+as 0 in both ``INT_STATUS`` and ``INT_ENABLE``, and writes to them are
+ignored.
 
 7.5 Alignment and pilot check
 -----------------------------
@@ -435,7 +438,8 @@ counter into its snapshot register, and the counter registers of section 7.1
 return the snapshot. Writing 1 to ``CNT_CTRL.SNAPSHOT`` and to
 ``CNT_CTRL.CLEAR`` (bit 1) together also clears every counter. An event in the
 cycle of the snapshot is not in the snapshot. With ``CLEAR`` it is counted in
-the cleared counter, so no event is lost. Both bits read as 0. Counters are
+the cleared counter, so no event is lost. ``CLEAR`` written without
+``SNAPSHOT`` has no effect. Both bits read as 0. Counters are
 cleared by ``i_rst_n`` only, not by the soft resets.
 
 8. Resets
