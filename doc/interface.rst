@@ -448,8 +448,8 @@ cleared by ``i_rst_n`` only, not by the soft resets.
 The only hardware reset is ``i_rst_n``. It returns every register to its
 reset value, stops both directions and clears every counter. While it is low
 no port accepts a transfer: ``o_apb_pready`` and ``o_tx_tready`` are low and
-line beats are discarded. In the first cycle after it rises, an APB access
-completes normally and the transmit direction is stopped, because
+line beats are discarded. An APB access whose setup phase is in the first cycle after it rises
+completes normally, and the transmit direction is stopped, because
 ``CTRL.TX_ENABLE`` is 0.
 
 ``CTRL.TX_SOFT_RESET`` holds the transmit direction in reset. The
