@@ -104,7 +104,7 @@ are outside the block.
 ``o_line_tx_valid`` is either high in every cycle or low, as section 6.2
 describes. ``o_line_tx_pilot`` has bit ``s`` set when symbol ``s`` is a pilot,
 which is the case for symbols 0, 32, 64 and 96 of every beat. It is zero while
-``o_line_tx_valid`` is low.
+``o_line_tx_valid`` is low, and so is ``o_line_tx_data``.
 
 ``i_line_rx_llr`` carries LLR ``i`` in bits ``5*i`` to ``5*i+4`` as a
 two's complement number. LLR ``i`` belongs to line bit ``i``. A positive
