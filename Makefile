@@ -1,0 +1,85 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration, mutants and proofs
+# =============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := check
+
+BUILD := build
+
+# =============================================================================
+# Design
+# =============================================================================
+TOP      ?= yf_top
+FILELIST ?= rtl/yf_top.f
+WAIVERS  ?= rtl/lint/yf_top.vlt
+
+# =============================================================================
+# Test options
+# =============================================================================
+JOBS      ?= $(shell nproc)
+SIM       ?=
+ONLY      ?=
+TEST_ARGS ?=
+MUTANT_ARGS ?=
+
+include tools/flow.mk
+
+.PHONY: check lint test elab mutants formal clean
+
+check: lint test elab mutants
+
+# =============================================================================
+# Lint
+# =============================================================================
+lint:
+	@for tool in verilator slang; do \
+	  command -v $$tool > /dev/null || { echo "lint: $$tool not found"; exit 1; }; done
+	@for file in $(FILELIST) $(WAIVERS); do \
+	  test -f $$file || { echo "lint: missing $$file"; exit 1; }; done
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F $(FILELIST) \
+	  2>&1 | tee $(BUILD)/lint/verilator.log
+	slang --top $(TOP) -Werror -F $(FILELIST) 2>&1 | tee $(BUILD)/lint/slang.log
+	@echo "lint: $(TOP) clean"
+
+# =============================================================================
+# Simulation tests
+# =============================================================================
+test:
+	python3 scripts/run_tests.py -j $(JOBS) $(if $(SIM),--sim $(SIM)) $(addprefix --only ,$(ONLY)) $(TEST_ARGS)
+
+# =============================================================================
+# Mutants
+# =============================================================================
+mutants:
+	python3 scripts/mutants.py $(MUTANT_ARGS) run -j $(JOBS)
+
+# =============================================================================
+# Formal proofs
+# =============================================================================
+# Every job must end with PASS, and a tree without proofs is an error.
+formal:
+	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
+	@shopt -s nullglob; jobs=(formal/*/*.sby); \
+	if (( $${#jobs[@]} == 0 )); then echo "formal: FAILED, no proofs found"; exit 1; fi; \
+	failed=0; \
+	for job in "$${jobs[@]}"; do \
+	  name=$$(basename $$(dirname $$job))_$$(basename $$job .sby); \
+	  mkdir -p $(BUILD)/formal; rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$${name}_*; \
+	  log=$(BUILD)/formal/$$name.log; \
+	  echo "formal: $$job"; \
+	  if (cd $$(dirname $$job) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name \
+	         $$(basename $$job)) > $$log 2>&1 \
+	     && grep -q 'DONE (PASS' $$log && ! grep -E 'DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)' $$log; then \
+	    echo "PASS  $$job"; \
+	  else \
+	    tail -20 $$log; echo "FAIL  $$job ($$log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$(( $${#jobs[@]} - failed )) passed, $$failed failed"; \
+	(( failed == 0 ))
+
+clean:
+	rm -rf $(BUILD)

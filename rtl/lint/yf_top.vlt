@@ -1,0 +1,7 @@
+// =============================================================================
+// yf_top.vlt : Verilator lint waivers of the yf_top build
+// =============================================================================
+`verilator_config
+
+// Package constants are shared by every build, and no build uses all of them.
+lint_off -rule UNUSEDPARAM -file "*/pkg/yf_pkg.sv"
