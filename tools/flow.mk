@@ -1,0 +1,39 @@
+# =============================================================================
+# flow.mk : simulator and synthesis lint settings of the flow
+# =============================================================================
+
+# =============================================================================
+# Simulation
+# =============================================================================
+# Templates for scripts/run_tests.py, which fills in the fields per test and
+# seed. The compile-only pass tells a build error from a failing test.
+SIM_TOOL := poppy
+
+YF_SIM_BUILD       := $(SIM_TOOL) sim -f {files} --top {top} --lint-only
+YF_SIM_RUN         := $(SIM_TOOL) sim -f {files} --top {top} --seed {seed} --threads 1 {plusargs}
+YF_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {dut}
+
+export YF_SIM_BUILD YF_SIM_RUN YF_SIM_RANDOM_INIT
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+# Latches, combinational loops and undriven or multiply driven nets are
+# refused. The clock gate is a black box because its model holds a latch.
+ELAB_TOOL  := gatesyn
+ELAB_TOP   ?= yf_top
+ELAB_FILES ?= rtl/yf_top.f
+ELAB_DIR   := build/elab
+
+.PHONY: elab
+elab:
+	@command -v $(ELAB_TOOL) > /dev/null || { echo "elab: $(ELAB_TOOL) not found"; exit 1; }
+	@test -f $(ELAB_FILES) || { echo "elab: missing $(ELAB_FILES)"; exit 1; }
+	@mkdir -p $(ELAB_DIR)
+	$(ELAB_TOOL) lint --top $(ELAB_TOP) --rules chip --no-latches --blackbox yf_clk_gate \
+	  -F $(ELAB_FILES) > $(ELAB_DIR)/lint.log 2>&1 \
+	  || { cat $(ELAB_DIR)/lint.log; echo "elab: FAILED ($(ELAB_DIR)/lint.log)"; exit 1; }
+	@grep -E '^Warning' $(ELAB_DIR)/lint.log || true
+	@if grep -E '^ERROR' $(ELAB_DIR)/lint.log; then \
+	  echo "elab: FAILED ($(ELAB_DIR)/lint.log)"; exit 1; fi
+	@echo "elab: $(ELAB_TOP) passed ($(ELAB_DIR)/lint.log)"
