@@ -1,0 +1,457 @@
+// =============================================================================
+// yf_regs.sv : APB4 registers, interrupts and counters
+// =============================================================================
+
+module yf_regs
+  import yf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr,
+    output logic                  o_irq,
+
+    // configuration and transmit state
+    output config_t o_config,
+    output logic    o_tx_run,
+    input  logic    i_tx_active,
+    input  logic    i_tx_underrun
+);
+
+  // ===========================================================================
+  // Field positions and reset values
+  // ===========================================================================
+  localparam int unsigned ALIGN_LOCK_COUNT = 0;
+  localparam int unsigned ALIGN_LOSS_COUNT = 8;
+  localparam int unsigned ALIGN_FAW_TOLERANCE = 16;
+  localparam int unsigned PILOT_CHECK_WINDOW = 0;
+  localparam int unsigned PILOT_CHECK_THRESHOLD = 16;
+  localparam int unsigned LOS_TIMEOUT_CYCLES = 0;
+  localparam int unsigned EXT_SCALE_STRIDE = 8;
+  localparam int unsigned CNT_CTRL_SNAPSHOT = 0;
+  localparam int unsigned CNT_CTRL_CLEAR = 1;
+
+  localparam int unsigned STROBES = APB_DATA_W / 8;
+  localparam int unsigned COUNTER_STRIDE = 8;
+  localparam int unsigned COUNTER_HI_W = COUNTER_W - APB_DATA_W;
+
+  localparam config_t CONFIG_RESET = '{
+      mode: MODE_BRAIDED,
+      tx_enable: 1'b0,
+      rx_enable: 1'b0,
+      tx_soft_reset: 1'b0,
+      rx_soft_reset: 1'b0,
+      loopback: 1'b0,
+      lock_count: LOCK_COUNT_W'(2),
+      loss_count: LOSS_COUNT_W'(3),
+      faw_tolerance: FAW_TOLERANCE_W'(12),
+      pilot_window: PILOT_WINDOW_W'(16),
+      pilot_threshold: PILOT_THRESHOLD_W'(128),
+      los_timeout: LOS_TIMEOUT_W'(256),
+      ext_scale: {EXT_SCALE_W'(12), EXT_SCALE_W'(10), EXT_SCALE_W'(8)}
+  };
+
+  // Counters below COUNTER_FIRST have no event source in this release. They
+  // are not built and their addresses stay unmapped, so adding them means
+  // lowering COUNTER_FIRST and driving the new bits of count_event.
+  localparam int unsigned COUNTER_FIRST = int'(CNT_TX_UNDERRUNS);
+
+  // ===========================================================================
+  // APB access
+  // ===========================================================================
+  logic                  pready_r;
+  logic                  access;
+  logic                  write_access;
+  logic [APB_DATA_W-1:0] write_mask;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r <= 1'b0;
+    end else begin
+      pready_r <= 1'b1;
+    end
+  end
+
+  assign access       = i_apb_psel & i_apb_penable & pready_r;
+  assign write_access = access & i_apb_pwrite;
+
+  always_comb begin
+    for (int b = 0; b < STROBES; b++) begin
+      write_mask[8*b+:8] = {8{i_apb_pstrb[b]}};
+    end
+  end
+
+  function automatic logic [APB_DATA_W-1:0] merge_write(input logic [APB_DATA_W-1:0] old_word,
+                                                        input logic [APB_DATA_W-1:0] wdata,
+                                                        input logic [APB_DATA_W-1:0] mask);
+    return (old_word & ~mask) | (wdata & mask);
+  endfunction
+
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+  logic                            sel_id;
+  logic                            sel_version;
+  logic                            sel_ctrl;
+  logic                            sel_status;
+  logic                            sel_int_status;
+  logic                            sel_int_enable;
+  logic                            sel_align;
+  logic                            sel_pilot_check;
+  logic                            sel_los_timeout;
+  logic                            sel_ext_scale;
+  logic                            sel_cnt_ctrl;
+  logic [COUNTERS-1:COUNTER_FIRST] sel_count_lo;
+  logic [COUNTERS-1:COUNTER_FIRST] sel_count_hi;
+  logic                            mapped;
+
+  assign sel_id          = (i_apb_paddr == REG_ID);
+  assign sel_version     = (i_apb_paddr == REG_VERSION);
+  assign sel_ctrl        = (i_apb_paddr == REG_CTRL);
+  assign sel_status      = (i_apb_paddr == REG_STATUS);
+  assign sel_int_status  = (i_apb_paddr == REG_INT_STATUS);
+  assign sel_int_enable  = (i_apb_paddr == REG_INT_ENABLE);
+  assign sel_align       = (i_apb_paddr == REG_ALIGN);
+  assign sel_pilot_check = (i_apb_paddr == REG_PILOT_CHECK);
+  assign sel_los_timeout = (i_apb_paddr == REG_LOS_TIMEOUT);
+  assign sel_ext_scale   = (i_apb_paddr == REG_EXT_SCALE);
+  assign sel_cnt_ctrl    = (i_apb_paddr == REG_CNT_CTRL);
+
+  for (genvar n = COUNTER_FIRST; n < COUNTERS; n++) begin : g_count_sel
+    localparam logic [APB_ADDR_W-1:0] LO_ADDR = REG_CNT_BASE + APB_ADDR_W'(COUNTER_STRIDE * n);
+    localparam logic [APB_ADDR_W-1:0] HI_ADDR = LO_ADDR + APB_ADDR_W'(4);
+
+    assign sel_count_lo[n] = (i_apb_paddr == LO_ADDR);
+    assign sel_count_hi[n] = (i_apb_paddr == HI_ADDR);
+  end
+
+  assign mapped = sel_id | sel_version | sel_ctrl | sel_status | sel_int_status |
+      sel_int_enable | sel_align | sel_pilot_check | sel_los_timeout | sel_ext_scale |
+      sel_cnt_ctrl | (|sel_count_lo) | (|sel_count_hi);
+
+  // ===========================================================================
+  // Register images
+  // ===========================================================================
+  config_t                  config_r;
+  logic                     tx_mode_r;
+  logic    [INT_CAUSES-1:0] int_status_r;
+  logic    [INT_CAUSES-1:0] int_enable_r;
+
+  logic    [APB_DATA_W-1:0] ctrl_word;
+  logic    [APB_DATA_W-1:0] status_word;
+  logic    [APB_DATA_W-1:0] int_status_word;
+  logic    [APB_DATA_W-1:0] int_enable_word;
+  logic    [APB_DATA_W-1:0] align_word;
+  logic    [APB_DATA_W-1:0] pilot_check_word;
+  logic    [APB_DATA_W-1:0] los_timeout_word;
+  logic    [APB_DATA_W-1:0] ext_scale_word;
+
+  always_comb begin
+    ctrl_word                     = '0;
+    ctrl_word[CTRL_MODE]          = config_r.mode;
+    ctrl_word[CTRL_TX_ENABLE]     = config_r.tx_enable;
+    ctrl_word[CTRL_RX_ENABLE]     = config_r.rx_enable;
+    ctrl_word[CTRL_TX_SOFT_RESET] = config_r.tx_soft_reset;
+    ctrl_word[CTRL_RX_SOFT_RESET] = config_r.rx_soft_reset;
+    ctrl_word[CTRL_LOOPBACK]      = config_r.loopback;
+  end
+
+  always_comb begin
+    status_word                   = '0;
+    status_word[STATUS_TX_ACTIVE] = i_tx_active;
+    status_word[STATUS_TX_MODE]   = tx_mode_r;
+  end
+
+  assign int_status_word = APB_DATA_W'(int_status_r);
+  assign int_enable_word = APB_DATA_W'(int_enable_r);
+
+  always_comb begin
+    align_word                                       = '0;
+    align_word[ALIGN_LOCK_COUNT+:LOCK_COUNT_W]       = config_r.lock_count;
+    align_word[ALIGN_LOSS_COUNT+:LOSS_COUNT_W]       = config_r.loss_count;
+    align_word[ALIGN_FAW_TOLERANCE+:FAW_TOLERANCE_W] = config_r.faw_tolerance;
+  end
+
+  always_comb begin
+    pilot_check_word                                           = '0;
+    pilot_check_word[PILOT_CHECK_WINDOW+:PILOT_WINDOW_W]       = config_r.pilot_window;
+    pilot_check_word[PILOT_CHECK_THRESHOLD+:PILOT_THRESHOLD_W] = config_r.pilot_threshold;
+  end
+
+  always_comb begin
+    los_timeout_word                                    = '0;
+    los_timeout_word[LOS_TIMEOUT_CYCLES+:LOS_TIMEOUT_W] = config_r.los_timeout;
+  end
+
+  always_comb begin
+    ext_scale_word = '0;
+    for (int s = 0; s < SOFT_STAGES; s++) begin
+      ext_scale_word[EXT_SCALE_STRIDE*s+:EXT_SCALE_W] = config_r.ext_scale[s];
+    end
+  end
+
+  // ===========================================================================
+  // Configuration registers
+  // ===========================================================================
+  config_t config_nxt;
+  logic    tx_run_nxt;
+  logic    tx_mode_nxt;
+
+  always_comb begin
+    logic [APB_DATA_W-1:0] word;
+
+    word       = '0;
+    config_nxt = config_r;
+
+    if (write_access && sel_ctrl) begin
+      word                     = merge_write(ctrl_word, i_apb_pwdata, write_mask);
+      config_nxt.mode          = mode_e'(word[CTRL_MODE]);
+      config_nxt.tx_enable     = word[CTRL_TX_ENABLE];
+      config_nxt.rx_enable     = word[CTRL_RX_ENABLE];
+      config_nxt.tx_soft_reset = word[CTRL_TX_SOFT_RESET];
+      config_nxt.rx_soft_reset = word[CTRL_RX_SOFT_RESET];
+      config_nxt.loopback      = word[CTRL_LOOPBACK];
+    end
+
+    if (write_access && sel_align) begin
+      word                     = merge_write(align_word, i_apb_pwdata, write_mask);
+      config_nxt.lock_count    = word[ALIGN_LOCK_COUNT+:LOCK_COUNT_W];
+      config_nxt.loss_count    = word[ALIGN_LOSS_COUNT+:LOSS_COUNT_W];
+      config_nxt.faw_tolerance = word[ALIGN_FAW_TOLERANCE+:FAW_TOLERANCE_W];
+    end
+
+    if (write_access && sel_pilot_check) begin
+      word                       = merge_write(pilot_check_word, i_apb_pwdata, write_mask);
+      config_nxt.pilot_window    = word[PILOT_CHECK_WINDOW+:PILOT_WINDOW_W];
+      config_nxt.pilot_threshold = word[PILOT_CHECK_THRESHOLD+:PILOT_THRESHOLD_W];
+    end
+
+    if (write_access && sel_los_timeout) begin
+      word                   = merge_write(los_timeout_word, i_apb_pwdata, write_mask);
+      config_nxt.los_timeout = word[LOS_TIMEOUT_CYCLES+:LOS_TIMEOUT_W];
+    end
+
+    if (write_access && sel_ext_scale) begin
+      word = merge_write(ext_scale_word, i_apb_pwdata, write_mask);
+      for (int s = 0; s < SOFT_STAGES; s++) begin
+        config_nxt.ext_scale[s] = word[EXT_SCALE_STRIDE*s+:EXT_SCALE_W];
+      end
+    end
+  end
+
+  // The line mode follows CTRL.MODE only at a start of the transmit direction,
+  // which can happen only at a CTRL write.
+  assign tx_run_nxt  = config_nxt.tx_enable & ~config_nxt.tx_soft_reset;
+  assign tx_mode_nxt = (tx_run_nxt && !o_tx_run) ? config_nxt.mode : tx_mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      config_r  <= CONFIG_RESET;
+      tx_mode_r <= MODE_BRAIDED;
+    end else begin
+      config_r  <= config_nxt;
+      tx_mode_r <= tx_mode_nxt;
+    end
+  end
+
+  assign o_config = config_r;
+  assign o_tx_run = config_r.tx_enable & ~config_r.tx_soft_reset;
+
+  // ===========================================================================
+  // Interrupts
+  // ===========================================================================
+  logic [INT_CAUSES-1:0] cause_event;
+  logic [INT_CAUSES-1:0] cause_clear;
+  logic [INT_CAUSES-1:0] int_status_nxt;
+  logic [INT_CAUSES-1:0] int_enable_nxt;
+  logic                  irq_r;
+  logic                  irq_nxt;
+
+  always_comb begin
+    cause_event                  = '0;
+    cause_event[INT_TX_UNDERRUN] = i_tx_underrun;
+  end
+
+  always_comb begin
+    cause_clear = '0;
+    if (write_access && sel_int_status) begin
+      cause_clear = i_apb_pwdata[INT_CAUSES-1:0] & write_mask[INT_CAUSES-1:0];
+    end
+
+    int_enable_nxt = int_enable_r;
+    if (write_access && sel_int_enable) begin
+      int_enable_nxt = INT_CAUSES'(merge_write(int_enable_word, i_apb_pwdata, write_mask));
+      int_enable_nxt = int_enable_nxt & INT_IMPLEMENTED;
+    end
+  end
+
+  // An event wins over a clear of the same cycle.
+  assign int_status_nxt = ((int_status_r & ~cause_clear) | cause_event) & INT_IMPLEMENTED;
+  assign irq_nxt        = |(int_status_nxt & int_enable_nxt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int_status_r <= '0;
+      int_enable_r <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      int_status_r <= int_status_nxt;
+      int_enable_r <= int_enable_nxt;
+      irq_r        <= irq_nxt;
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+  logic                                           count_snapshot;
+  logic                                           count_clear;
+  logic [COUNTERS-1:COUNTER_FIRST]                count_event;
+  logic [COUNTERS-1:COUNTER_FIRST][COUNTER_W-1:0] count_r;
+  logic [COUNTERS-1:COUNTER_FIRST][COUNTER_W-1:0] snapshot_r;
+
+  assign count_snapshot = write_access & sel_cnt_ctrl & i_apb_pstrb[0] &
+      i_apb_pwdata[CNT_CTRL_SNAPSHOT];
+  assign count_clear = count_snapshot & i_apb_pwdata[CNT_CTRL_CLEAR];
+
+  assign count_event[CNT_TX_UNDERRUNS] = i_tx_underrun;
+
+  // The snapshot takes the count before this cycle's event. A clear restarts
+  // from that event, so it is not lost.
+  for (genvar n = COUNTER_FIRST; n < COUNTERS; n++) begin : g_counter
+    logic [COUNTER_W-1:0] count_nxt;
+
+    always_comb begin
+      count_nxt = count_r[n];
+      if (count_clear) begin
+        count_nxt = COUNTER_W'(count_event[n]);
+      end else if (count_event[n] && !(&count_r[n])) begin
+        count_nxt = count_r[n] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        count_r[n]    <= '0;
+        snapshot_r[n] <= '0;
+      end else begin
+        count_r[n] <= count_nxt;
+        if (count_snapshot) begin
+          snapshot_r[n] <= count_r[n];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read data and response
+  // ===========================================================================
+  logic [APB_DATA_W-1:0] read_word;
+
+  // The selects are one-hot, so the words are simply gated and ORed.
+  always_comb begin
+    read_word = ({APB_DATA_W{sel_id}} & ID_VALUE)
+        | ({APB_DATA_W{sel_version}} & VERSION_VALUE)
+        | ({APB_DATA_W{sel_ctrl}} & ctrl_word)
+        | ({APB_DATA_W{sel_status}} & status_word)
+        | ({APB_DATA_W{sel_int_status}} & int_status_word)
+        | ({APB_DATA_W{sel_int_enable}} & int_enable_word)
+        | ({APB_DATA_W{sel_align}} & align_word)
+        | ({APB_DATA_W{sel_pilot_check}} & pilot_check_word)
+        | ({APB_DATA_W{sel_los_timeout}} & los_timeout_word)
+        | ({APB_DATA_W{sel_ext_scale}} & ext_scale_word);
+
+    for (int n = COUNTER_FIRST; n < COUNTERS; n++) begin
+      read_word |= {APB_DATA_W{sel_count_lo[n]}} & snapshot_r[n][APB_DATA_W-1:0];
+      read_word |= {APB_DATA_W{sel_count_hi[n]}}
+          & APB_DATA_W'(snapshot_r[n][APB_DATA_W+:COUNTER_HI_W]);
+    end
+  end
+
+  assign o_apb_prdata  = (i_apb_psel && !i_apb_pwrite) ? read_word : '0;
+  assign o_apb_pready  = pready_r;
+  assign o_apb_pslverr = access & ~mapped;
+
+  logic prot_unused;
+  assign prot_unused = ^i_apb_pprot;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic                                                                 access_phase;
+  logic                                                                 setup_or_wait;
+  logic [APB_ADDR_W+APB_DATA_W+$bits(i_apb_pstrb)+$bits(i_apb_pprot):0] request;
+  logic [                                                          2:0] controls;
+
+  assign access_phase = i_apb_psel & i_apb_penable;
+  assign setup_or_wait = i_apb_psel & (~i_apb_penable | ~o_apb_pready);
+  assign request = {
+    i_apb_pwrite, i_apb_paddr, i_apb_pwdata & {APB_DATA_W{i_apb_pwrite}}, i_apb_pstrb, i_apb_pprot
+  };
+  assign controls = {i_apb_psel, i_apb_penable, i_tx_underrun};
+
+  a_enable_with_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_penable |-> i_apb_psel)
+  else $error("yf_regs: penable without psel");
+
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |-> $past(setup_or_wait))
+  else $error("yf_regs: access phase without setup phase");
+
+  a_access_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |-> $stable(request))
+  else $error("yf_regs: address or control changed in access phase");
+
+  a_idle_after_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> !i_apb_penable)
+  else $error("yf_regs: penable held after a completed access");
+
+  a_controls_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(controls))
+  else $error("yf_regs: unknown psel, penable or underrun");
+
+  a_pready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready)
+  else $error("yf_regs: pready high during reset");
+
+  a_irq_consistent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(int_status_r & int_enable_r))
+  else $error("yf_regs: irq differs from status and enable");
+
+  a_causes_implemented :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((int_status_r | int_enable_r) & ~INT_IMPLEMENTED) == '0)
+  else $error("yf_regs: cause without a source is set");
+
+  for (genvar n = COUNTER_FIRST; n < COUNTERS; n++) begin : g_count_check
+    logic [COUNTER_W-1:0] count_prev;
+
+    always_ff @(posedge i_clk) begin
+      count_prev <= count_r[n];
+    end
+
+    a_count_monotonic :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !count_clear |=> count_r[n] >= count_prev && count_r[n] - count_prev <= 1)
+    else $error("yf_regs: counter %0d decreased or skipped without a clear", n);
+
+    a_count_after_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_clear |=> count_r[n] <= 1)
+    else $error("yf_regs: counter %0d not cleared", n);
+  end
+`endif
+
+endmodule

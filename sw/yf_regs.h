@@ -1,0 +1,125 @@
+/* =============================================================================
+ * yf_regs.h : Yamba-FEC register offsets and fields
+ * ============================================================================= */
+
+#ifndef YF_REGS_H
+#define YF_REGS_H
+
+/* =============================================================================
+ * Register offsets
+ * ============================================================================= */
+#define YF_REG_ID                       0x000u
+#define YF_REG_VERSION                  0x004u
+#define YF_REG_CTRL                     0x008u
+#define YF_REG_STATUS                   0x00Cu
+#define YF_REG_INT_STATUS               0x010u
+#define YF_REG_INT_ENABLE               0x014u
+#define YF_REG_ALIGN                    0x020u
+#define YF_REG_PILOT_CHECK              0x024u
+#define YF_REG_LOS_TIMEOUT              0x028u
+#define YF_REG_EXT_SCALE                0x030u
+#define YF_REG_CNT_CTRL                 0x060u
+#define YF_REG_CNT_TX_UNDERRUNS_LO      0x0B8u
+#define YF_REG_CNT_TX_UNDERRUNS_HI      0x0BCu
+
+/* =============================================================================
+ * Reset values
+ * ============================================================================= */
+#define YF_ID_RESET                     0x59464543u
+#define YF_VERSION_RESET                0x00000100u
+#define YF_CTRL_RESET                   0x00000000u
+#define YF_STATUS_RESET                 0x00000000u
+#define YF_INT_STATUS_RESET             0x00000000u
+#define YF_INT_ENABLE_RESET             0x00000000u
+#define YF_ALIGN_RESET                  0x000C0302u
+#define YF_PILOT_CHECK_RESET            0x00800010u
+#define YF_LOS_TIMEOUT_RESET            0x00000100u
+#define YF_EXT_SCALE_RESET              0x000C0A08u
+#define YF_CNT_CTRL_RESET               0x00000000u
+#define YF_CNT_TX_UNDERRUNS_LO_RESET    0x00000000u
+#define YF_CNT_TX_UNDERRUNS_HI_RESET    0x00000000u
+
+/* =============================================================================
+ * CTRL
+ * ============================================================================= */
+#define YF_CTRL_MODE_SHIFT              0u
+#define YF_CTRL_MODE_MASK               0x00000001u
+#define YF_CTRL_TX_ENABLE_SHIFT         4u
+#define YF_CTRL_TX_ENABLE_MASK          0x00000010u
+#define YF_CTRL_RX_ENABLE_SHIFT         5u
+#define YF_CTRL_RX_ENABLE_MASK          0x00000020u
+#define YF_CTRL_TX_SOFT_RESET_SHIFT     8u
+#define YF_CTRL_TX_SOFT_RESET_MASK      0x00000100u
+#define YF_CTRL_RX_SOFT_RESET_SHIFT     9u
+#define YF_CTRL_RX_SOFT_RESET_MASK      0x00000200u
+#define YF_CTRL_LOOPBACK_SHIFT          12u
+#define YF_CTRL_LOOPBACK_MASK           0x00001000u
+
+/* MODE values, also used by STATUS.TX_MODE */
+#define YF_MODE_BRAIDED                 0u
+#define YF_MODE_STAIRCASE               1u
+
+/* =============================================================================
+ * STATUS
+ * ============================================================================= */
+#define YF_STATUS_TX_ACTIVE_SHIFT       0u
+#define YF_STATUS_TX_ACTIVE_MASK        0x00000001u
+#define YF_STATUS_TX_MODE_SHIFT         1u
+#define YF_STATUS_TX_MODE_MASK          0x00000002u
+
+/* =============================================================================
+ * INT_STATUS and INT_ENABLE
+ * ============================================================================= */
+#define YF_INT_TX_UNDERRUN_SHIFT        0u
+#define YF_INT_TX_UNDERRUN_MASK         0x00000001u
+
+/* =============================================================================
+ * ALIGN
+ * ============================================================================= */
+#define YF_ALIGN_LOCK_COUNT_SHIFT       0u
+#define YF_ALIGN_LOCK_COUNT_MASK        0x0000000Fu
+#define YF_ALIGN_LOSS_COUNT_SHIFT       8u
+#define YF_ALIGN_LOSS_COUNT_MASK        0x00000F00u
+#define YF_ALIGN_FAW_TOLERANCE_SHIFT    16u
+#define YF_ALIGN_FAW_TOLERANCE_MASK     0x007F0000u
+
+/* =============================================================================
+ * PILOT_CHECK
+ * ============================================================================= */
+#define YF_PILOT_CHECK_WINDOW_SHIFT     0u
+#define YF_PILOT_CHECK_WINDOW_MASK      0x000000FFu
+#define YF_PILOT_CHECK_THRESHOLD_SHIFT  16u
+#define YF_PILOT_CHECK_THRESHOLD_MASK   0x0FFF0000u
+
+/* =============================================================================
+ * LOS_TIMEOUT
+ * ============================================================================= */
+#define YF_LOS_TIMEOUT_CYCLES_SHIFT     0u
+#define YF_LOS_TIMEOUT_CYCLES_MASK      0x0000FFFFu
+
+/* =============================================================================
+ * EXT_SCALE
+ * ============================================================================= */
+#define YF_EXT_SCALE_STAGE1_SHIFT       0u
+#define YF_EXT_SCALE_STAGE1_MASK        0x0000001Fu
+#define YF_EXT_SCALE_STAGE2_SHIFT       8u
+#define YF_EXT_SCALE_STAGE2_MASK        0x00001F00u
+#define YF_EXT_SCALE_STAGE3_SHIFT       16u
+#define YF_EXT_SCALE_STAGE3_MASK        0x001F0000u
+
+/* =============================================================================
+ * CNT_CTRL and counters
+ * ============================================================================= */
+#define YF_CNT_CTRL_SNAPSHOT_SHIFT      0u
+#define YF_CNT_CTRL_SNAPSHOT_MASK       0x00000001u
+#define YF_CNT_CTRL_CLEAR_SHIFT         1u
+#define YF_CNT_CTRL_CLEAR_MASK          0x00000002u
+
+/* high word of a counter holds bits 47:32 */
+#define YF_CNT_LO_SHIFT                 0u
+#define YF_CNT_LO_MASK                  0xFFFFFFFFu
+#define YF_CNT_HI_SHIFT                 0u
+#define YF_CNT_HI_MASK                  0x0000FFFFu
+#define YF_CNT_WIDTH                    48u
+
+#endif /* YF_REGS_H */
