@@ -1,1 +1,3 @@
+yf_txfrm_pilot.sv
+yf_txfrm_lane.sv
 yf_txfrm.sv

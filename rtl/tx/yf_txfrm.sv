@@ -1,0 +1,356 @@
+// =============================================================================
+// yf_txfrm.sv : braided transmit framer
+// =============================================================================
+
+module yf_txfrm
+  import yf_pkg::*;
+(
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_run,
+    input  logic             i_coded_valid,
+    output logic             o_coded_ready,
+    input  brd_coded_group_t i_coded,
+    input  logic             i_coded_first,
+    output logic             o_line_tx_valid,
+    output beat_t            o_line_tx_data,
+    output symbol_mask_t     o_line_tx_pilot
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  // Lane buffers move in units of 16 bits, because a group, a beat and the
+  // first beat of a frame all carry whole units of every lane.
+  localparam int unsigned UNIT_W = 16;
+  localparam int unsigned GROUP_UNITS = BRD_GROUP_CODED_W / UNIT_W;  // 32
+  localparam int unsigned LANE_BEAT_W = DATA_PER_BEAT / BRD_LANES;  // 496
+  localparam int unsigned LANE_FIRST_W = BRD_FIRST_FEC_W / BRD_LANES;  // 80
+  localparam int unsigned BEAT_UNITS = LANE_BEAT_W / UNIT_W;  // 31
+  localparam int unsigned FIRST_UNITS = LANE_FIRST_W / UNIT_W;  // 5
+  localparam int unsigned FEC_FIRST_BIT = FAW_W + BRD_PAD_W;  // 832
+  localparam int unsigned LINE_QUARTER_W = BEAT_W / PILOTS_PER_BEAT;  // 256
+
+  // sign bits of a pilot symbol
+  localparam int unsigned X_I_SIGN = 0;
+  localparam int unsigned X_Q_SIGN = 2;
+  localparam int unsigned Y_I_SIGN = 4;
+  localparam int unsigned Y_Q_SIGN = 6;
+
+  // Four slots keep three beats or more buffered in steady state, so a single
+  // missing group in the coded stream does not starve the line.
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned CAPACITY = SLOTS * GROUP_UNITS;  // 128
+  localparam int unsigned START_UNITS = GROUP_UNITS;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned OFFSET_W = $clog2(GROUP_UNITS);
+  localparam int unsigned POINTER_W = SLOT_W + OFFSET_W;
+  localparam int unsigned LEVEL_W = $clog2(CAPACITY + 1);
+  localparam int unsigned BEAT_COUNT_W = $clog2(BRD_FRAME_BEATS);
+  localparam int unsigned GROUP_COUNT_W = $clog2(BRD_GROUPS_PER_FRAME);
+
+  localparam logic [LEVEL_W-1:0] LEVEL_CAPACITY = LEVEL_W'(CAPACITY);
+  localparam logic [LEVEL_W-1:0] LEVEL_ROOM = LEVEL_W'(CAPACITY - GROUP_UNITS);
+  localparam logic [LEVEL_W-1:0] LEVEL_START = LEVEL_W'(START_UNITS);
+  localparam logic [LEVEL_W-1:0] LEVEL_GROUP = LEVEL_W'(GROUP_UNITS);
+  localparam logic [LEVEL_W-1:0] LEVEL_BEAT = LEVEL_W'(BEAT_UNITS);
+  localparam logic [LEVEL_W-1:0] LEVEL_FIRST = LEVEL_W'(FIRST_UNITS);
+
+  localparam logic [BEAT_COUNT_W-1:0] LAST_BEAT = BEAT_COUNT_W'(BRD_FRAME_BEATS - 1);
+  localparam logic [GROUP_COUNT_W-1:0] LAST_GROUP = GROUP_COUNT_W'(BRD_GROUPS_PER_FRAME - 1);
+
+  // ===========================================================================
+  // Buffer control
+  // ===========================================================================
+  logic                     accept;
+  logic [      LEVEL_W-1:0] consume;
+  logic [      LEVEL_W-1:0] consume_next;
+
+  logic                     ready_r;
+  logic                     ready_nxt;
+  logic                     emit_r;
+  logic                     emit_nxt;
+  logic [      LEVEL_W-1:0] level_r;
+  logic [      LEVEL_W-1:0] level_nxt;
+  logic [       SLOT_W-1:0] write_slot_r;
+  logic [       SLOT_W-1:0] write_slot_nxt;
+  logic [    POINTER_W-1:0] read_pointer_r;
+  logic [    POINTER_W-1:0] read_pointer_nxt;
+  logic [ BEAT_COUNT_W-1:0] beat_r;
+  logic [ BEAT_COUNT_W-1:0] beat_nxt;
+  logic                     first_beat_r;
+  logic                     first_beat_nxt;
+  logic                     last_beat_r;
+  logic                     last_beat_nxt;
+  logic [GROUP_COUNT_W-1:0] group_r;
+  logic [GROUP_COUNT_W-1:0] group_nxt;
+
+  assign accept = ready_r && i_coded_valid;
+
+  always_comb begin
+    consume = '0;
+    if (emit_r) begin
+      consume = first_beat_r ? LEVEL_FIRST : LEVEL_BEAT;
+    end
+  end
+
+  // Ready looks ahead with the take of the next cycle, which follows from state
+  // alone. Before the first beat it counts as zero, because the buffer then
+  // holds one group at most.
+  always_comb begin
+    consume_next = '0;
+    if (emit_r) begin
+      consume_next = last_beat_r ? LEVEL_FIRST : LEVEL_BEAT;
+    end
+  end
+
+  // Ready stays high while stopped, so the first group is taken as soon as the
+  // upstream offers it. A group taken while stopped is dropped.
+  always_comb begin
+    ready_nxt        = 1'b1;
+    emit_nxt         = 1'b0;
+    level_nxt        = '0;
+    write_slot_nxt   = '0;
+    read_pointer_nxt = '0;
+    beat_nxt         = '0;
+    first_beat_nxt   = 1'b1;
+    last_beat_nxt    = 1'b0;
+    group_nxt        = '0;
+
+    if (i_run) begin
+      write_slot_nxt   = write_slot_r;
+      read_pointer_nxt = read_pointer_r;
+      beat_nxt         = beat_r;
+      first_beat_nxt   = first_beat_r;
+      last_beat_nxt    = last_beat_r;
+      group_nxt        = group_r;
+
+      level_nxt        = level_r - consume + (accept ? LEVEL_GROUP : '0);
+      emit_nxt         = emit_r || (level_nxt >= LEVEL_START);
+      ready_nxt        = (level_nxt <= LEVEL_ROOM + consume_next);
+
+      if (accept) begin
+        write_slot_nxt = write_slot_r + 1'b1;
+        group_nxt      = (group_r == LAST_GROUP) ? '0 : group_r + 1'b1;
+      end
+
+      if (emit_r) begin
+        read_pointer_nxt = read_pointer_r + POINTER_W'(consume);
+        beat_nxt         = last_beat_r ? '0 : beat_r + 1'b1;
+        first_beat_nxt   = last_beat_r;
+        last_beat_nxt    = (beat_r == LAST_BEAT - 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r        <= 1'b0;
+      emit_r         <= 1'b0;
+      level_r        <= '0;
+      write_slot_r   <= '0;
+      read_pointer_r <= '0;
+      beat_r         <= '0;
+      first_beat_r   <= 1'b1;
+      last_beat_r    <= 1'b0;
+      group_r        <= '0;
+    end else begin
+      ready_r        <= ready_nxt;
+      emit_r         <= emit_nxt;
+      level_r        <= level_nxt;
+      write_slot_r   <= write_slot_nxt;
+      read_pointer_r <= read_pointer_nxt;
+      beat_r         <= beat_nxt;
+      first_beat_r   <= first_beat_nxt;
+      last_beat_r    <= last_beat_nxt;
+      group_r        <= group_nxt;
+    end
+  end
+
+  assign o_coded_ready = ready_r;
+
+  // ===========================================================================
+  // Lane buffers
+  // ===========================================================================
+  logic [BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_bits;
+
+  for (genvar lane = 0; lane < BRD_LANES; lane++) begin : g_lane
+    yf_txfrm_lane #(
+        .SLOTS (SLOTS),
+        .UNIT_W(UNIT_W),
+        .READ_W(LANE_BEAT_W)
+    ) u_lane (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_write      (accept && i_run),
+        .i_write_slot (write_slot_r),
+        .i_write_data (i_coded[lane]),
+        .i_read_slot  (read_pointer_r[POINTER_W-1:OFFSET_W]),
+        .i_read_offset(read_pointer_r[OFFSET_W-1:0]),
+        .o_read_data  (lane_bits[lane])
+    );
+  end
+
+  // ===========================================================================
+  // Pilots
+  // ===========================================================================
+  logic [PILOT_BITS_PER_BEAT-1:0] pilot_x;
+  logic [PILOT_BITS_PER_BEAT-1:0] pilot_y;
+
+  yf_txfrm_pilot u_pilot (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_restart(!i_run || (emit_r && last_beat_r)),
+      .i_advance(emit_r),
+      .o_bits_x (pilot_x),
+      .o_bits_y (pilot_y)
+  );
+
+  // ===========================================================================
+  // Beat assembly
+  // ===========================================================================
+  logic  [DATA_PER_BEAT-1:0] data_bits;
+  beat_t                     line_bits;
+
+  // lane interleave and frame header
+  always_comb begin
+    for (int d = 0; d < DATA_PER_BEAT; d++) begin
+      data_bits[d] = lane_bits[d%BRD_LANES][d/BRD_LANES];
+    end
+
+    if (first_beat_r) begin
+      data_bits[FAW_W-1:0]             = FAW;
+      data_bits[FEC_FIRST_BIT-1:FAW_W] = '0;
+      for (int f = 0; f < BRD_FIRST_FEC_W; f++) begin
+        data_bits[FEC_FIRST_BIT+f] = lane_bits[f%BRD_LANES][f/BRD_LANES];
+      end
+    end
+  end
+
+  // data positions and pilot symbols
+  always_comb begin
+    line_bits = '0;
+
+    for (int d = 0; d < DATA_PER_BEAT; d++) begin
+      line_bits[LINE_QUARTER_W*(d/DATA_PER_QUARTER)+SYMBOL_W+(d%DATA_PER_QUARTER)] = data_bits[d];
+    end
+
+    for (int q = 0; q < PILOTS_PER_BEAT; q++) begin
+      line_bits[LINE_QUARTER_W*q+X_I_SIGN] = pilot_x[2*q];
+      line_bits[LINE_QUARTER_W*q+X_Q_SIGN] = pilot_x[2*q+1];
+      line_bits[LINE_QUARTER_W*q+Y_I_SIGN] = pilot_y[2*q];
+      line_bits[LINE_QUARTER_W*q+Y_Q_SIGN] = pilot_y[2*q+1];
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  logic line_valid_nxt;
+
+  assign line_valid_nxt = i_run && emit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_line_tx_valid <= 1'b0;
+      o_line_tx_pilot <= '0;
+    end else begin
+      o_line_tx_valid <= line_valid_nxt;
+      o_line_tx_pilot <= line_valid_nxt ? PILOT_MASK : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_line_tx_data <= line_valid_nxt ? line_bits : '0;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  if (LANE_BEAT_W % UNIT_W != 0 || LANE_FIRST_W % UNIT_W != 0 ||
+      BRD_GROUP_CODED_W % UNIT_W != 0) begin : g_units
+    $error("yf_txfrm: lane takes are not whole units");
+  end
+
+  if (FIRST_UNITS + (BRD_FRAME_BEATS - 1) * BEAT_UNITS != BRD_GROUPS_PER_FRAME * GROUP_UNITS)
+  begin : g_frame
+    $error("yf_txfrm: frame does not hold a whole number of groups");
+  end
+
+  if (PILOT_BITS_PER_BEAT != 2 * PILOTS_PER_BEAT || LINE_QUARTER_W != PILOT_PERIOD * SYMBOL_W ||
+      LINE_QUARTER_W != DATA_PER_QUARTER + SYMBOL_W) begin : g_line
+    $error("yf_txfrm: beat layout does not match the pilot grid");
+  end
+
+  // coded stream handshake
+  a_controls_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_run, i_coded_valid}))
+  else $error("yf_txfrm: unknown run or coded valid");
+
+  a_coded_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_run && i_coded_valid && !o_coded_ready |=>
+      !i_run || (i_coded_valid && $stable(
+      i_coded
+  ) && $stable(
+      i_coded_first
+  )))
+  else $error("yf_txfrm: coded group changed while stalled");
+
+  a_first_in_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_run && accept |-> (i_coded_first == (group_r == '0)))
+  else $error("yf_txfrm: coded first flag off the frame grid");
+
+  // buffer occupancy
+  a_level_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_CAPACITY)
+  else $error("yf_txfrm: lane buffer past its capacity");
+
+  a_no_starve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run && emit_r |-> level_r >= consume)
+  else $error("yf_txfrm: lane buffer ran dry while running");
+
+  a_level_matches_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (level_r == LEVEL_CAPACITY) ||
+      (POINTER_W'(level_r) == POINTER_W'({write_slot_r, OFFSET_W'(0)} - read_pointer_r)))
+  else $error("yf_txfrm: buffer level disagrees with the pointers");
+
+  // frame grid
+  a_beat_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_r <= LAST_BEAT)
+  else $error("yf_txfrm: beat count past the frame");
+
+  a_group_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_r <= LAST_GROUP)
+  else $error("yf_txfrm: group count past the frame");
+
+  a_beat_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (first_beat_r == (beat_r == '0)) && (last_beat_r == (beat_r == LAST_BEAT)))
+  else $error("yf_txfrm: beat flags disagree with the beat count");
+
+  a_frame_on_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_run && emit_r && first_beat_r |-> read_pointer_r[OFFSET_W-1:0] == '0)
+  else $error("yf_txfrm: frame does not start on a group boundary");
+
+  // line output
+  a_line_continuous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_line_tx_valid && i_run |=> o_line_tx_valid)
+  else $error("yf_txfrm: line valid dropped while running");
+
+  a_line_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_line_tx_valid)
+  else $error("yf_txfrm: line valid after a stop");
+
+  a_pilot_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_line_tx_pilot == (o_line_tx_valid ? PILOT_MASK : '0))
+  else $error("yf_txfrm: pilot mask disagrees with line valid");
+`endif
+
+endmodule
