@@ -1,0 +1,123 @@
+.. ============================================================================
+.. design_review.rst : review findings against the architecture
+.. ============================================================================
+
+=======================
+Design review findings
+=======================
+
+1. Findings
+===========
+
+The architecture was reviewed before design work by readers who had no part
+in it and worked concrete cases through it. The findings and their fixes are
+given in the following table. The last column names the test, assertion or
+run that covers each finding, and says so where that check does not exist
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - With two guard rows the back results of a block row had to be written
+       17 beats after issue, less than a soft engine needs. Results landing
+       mid-slot were seen or not depending on slot lengths and line gaps, so
+       no model could be bit-exact.
+     - serious
+     - G = 3, so front rows are at least 28 beats old. The receive datapath
+       advances only on accepted beats and every engine round trip is fixed
+       in beats, so visibility follows from beat arithmetic in the RTL and
+       the model alike.
+     - Not built yet. Planned: bit-exact top-level runs with random line
+       valid gaps and several frame phases, and an assertion on every engine
+       round trip.
+   * - 2
+     - A row flag waited for a component whose back bits later decodes could
+       still change, about 530 cycles after the line beat.
+     - serious
+     - A row flag combines the final syndrome and parity of its own back
+       components with the last hard outcome of the components holding its
+       front bits, and is complete 101 slots after the row.
+     - Not built yet. Planned: latency test at several error loads and fail
+       flags compared with the model near the decoding threshold.
+   * - 3
+     - The staircase window held six blocks, so the arriving block overwrote
+       rows that egress had not read.
+     - serious
+     - Seven block buffers. The arriving block reuses the oldest buffer
+       behind the egress read.
+     - Not built yet. Planned: staircase full-rate run of 20,000 beats and
+       the pointer proof.
+   * - 4
+     - After a bit slip the receiver relocks onto a transmitter that never
+       restarted. Zero history is then wrong, and wrong bits could leave
+       unflagged.
+     - serious
+     - Every host beat holding bits of rows R0 to R0+20 after a reset or
+       relock (staircase, the first block) is flagged by row index.
+     - Not built yet. Planned: slip and relock test with every beat between
+       slip and clean output flagged.
+   * - 5
+     - Loss of signal delivered as zero LLRs decodes to an all-zero codeword,
+       which passes every check and leaves unflagged.
+     - serious
+     - A pilot check on every locked beat declares loss of signal within a
+       few beats and flushes before those rows reach the host.
+     - Not built yet. Planned: loss-of-signal tests with zero LLRs, random
+       LLRs and valid held low.
+   * - 6
+     - Signal fail cleared during an outage because no output means no
+       corrected bits.
+     - serious
+     - Signal fail is also raised for an interval that held unlocked time,
+       loss of signal or too many failed beats.
+     - Not built yet. Planned: SD and SF test across an outage and recovery.
+   * - 7
+     - A braided frame carried a fractional number of host beats, so the
+       host beat grid moved at every relock.
+     - minor
+     - Braided frame of 1190 beats with 704 pad bits and exactly 999 host
+       beats of information (interface section 3.2).
+     - ``tx_frames`` checks the frame layout against the model. Planned:
+       relock test comparing RX beats with TX beats in order.
+   * - 8
+     - The transmitter counted an underrun at every enable, before the host
+       had sent anything.
+     - minor
+     - Underruns are counted only after the first host beat since the
+       transmit direction started (interface section 6.1).
+     - ``tx_underrun``
+   * - 9
+     - Three errors in one column of a braided block are corrected by the
+       last hard stage, while the earlier hard stage reads the stale block,
+       rejects and writes it back one slot later, restoring the errors.
+       Toggle writes would instead flip a bit twice.
+     - serious
+     - A decode writes only the bits it corrected, with bit enables, and
+       writes the value, not a toggle. Same-beat writes to one bit resolve
+       to the later stage (interface section 9.1).
+     - Not built yet. Planned: window unit test with three errors in one
+       block column, and the model following the same rule.
+   * - 10
+     - Every window bank needs a read and a write per beat, which the
+       one-port macros of the kit cannot give, and the flow has one clock.
+     - serious
+     - The windows are banked for one-port RAMs with at most one access per
+       bank and beat (interface section 9.1).
+     - Not built yet. Planned: an assertion in the window on one access per
+       bank and beat, and layout with the one-port macros.
+   * - 11
+     - A line that stops asserting valid never advances the pilot check or
+       the FAW check, so a dead link reports as healthy.
+     - serious
+     - A programmable timeout in core cycles without line valid declares
+       loss of signal (``LOS_TIMEOUT``), and the SD and SF interval is
+       counted in core cycles (interface section 9.2).
+     - Not built yet. Planned: test with valid held low while locked,
+       checking LOS, flush, signal fail and the interrupt.
