@@ -294,8 +294,9 @@ pilots. It emits one line beat in every cycle while it runs. The host stream
 supplies 999 beats per 1190 line beats in braided mode, 84 percent of the
 cycles, and is held off with ``o_tx_tready`` when it runs ahead.
 
-When the encoder needs information bits and no accepted host beat is waiting,
-a host beat of zeros is used in its place (an underrun). The zero beat is
+When the transmit direction forms information for the encoder and no host
+beat accepted in an earlier cycle is waiting, a host beat of zeros is used in
+its place (an underrun). The zero beat is
 scrambled and encoded like any host beat and takes the next position in the
 host beat grid. An underrun is counted in ``CNT_TX_UNDERRUNS`` and raises
 the ``TX_UNDERRUN`` interrupt cause only if at least one host beat has been

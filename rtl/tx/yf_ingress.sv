@@ -1,0 +1,504 @@
+// =============================================================================
+// yf_ingress.sv : host buffer, scrambler and lane gearbox
+// =============================================================================
+
+module yf_ingress
+  import yf_pkg::*;
+(
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_run,
+    input  logic            i_tx_tvalid,
+    output logic            o_tx_tready,
+    input  beat_t           i_tx_tdata,
+    output logic            o_group_valid,
+    input  logic            i_group_ready,
+    output brd_info_group_t o_group_info,
+    output logic            o_group_first,
+    output logic            o_underrun
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+  localparam int unsigned BUFFER_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(BUFFER_DEPTH + 1);
+
+  // cycles from run to the first group formed, so that a host beat
+  // transferred in the first ready cycle still takes beat position 0
+  localparam int unsigned START_CYCLES = 2;
+  localparam int unsigned START_W = $clog2(START_CYCLES + 1);
+
+  localparam int unsigned LANE_BEAT_W = BEAT_W / BRD_LANES;  // 512
+  localparam int unsigned STEP_W = 4;  // greatest common divisor of 444 and 512
+  localparam int unsigned GROUP_STEPS = BRD_GROUP_INFO_W / STEP_W;  // 111
+  localparam int unsigned BEAT_STEPS = LANE_BEAT_W / STEP_W;  // 128
+  localparam int unsigned FILL_W = $clog2(BEAT_STEPS);  // fill 0 .. 127 steps
+  localparam int unsigned KEEP_STEPS = GROUP_STEPS - 1;  // 110
+  localparam int unsigned LEFTOVER_W = (BEAT_STEPS - 1) * STEP_W;  // 508
+  localparam int unsigned MERGE_W = KEEP_STEPS * STEP_W + LANE_BEAT_W;  // 952
+  localparam int unsigned SHIFT_STAGES = $clog2(GROUP_STEPS);  // 7
+
+  localparam int unsigned BEAT_INDEX_W = $clog2(BRD_FRAME_HOST_BEATS);
+  localparam int unsigned GROUP_INDEX_W = $clog2(BRD_GROUPS_PER_FRAME);
+  localparam logic [BEAT_INDEX_W-1:0] LAST_BEAT = BEAT_INDEX_W'(BRD_FRAME_HOST_BEATS - 1);
+  localparam logic [GROUP_INDEX_W-1:0] LAST_GROUP = GROUP_INDEX_W'(BRD_GROUPS_PER_FRAME - 1);
+
+  localparam logic [FILL_W-1:0] FILL_GROUP = FILL_W'(GROUP_STEPS);
+  localparam logic [FILL_W-1:0] FILL_GAIN = FILL_W'(BEAT_STEPS - GROUP_STEPS);
+
+  // ===========================================================================
+  // Scrambler tables
+  // ===========================================================================
+  // Row n is the set of state bits whose xor gives s[n0 + n] when the state
+  // holds s[n0] .. s[n0 + 30], for two beats and one state ahead.
+  localparam int unsigned MASK_ROWS = 2 * BEAT_W + SCRAMBLER_W;
+
+  function automatic logic [MASK_ROWS-1:0][SCRAMBLER_W-1:0] scrambler_masks();
+    logic [MASK_ROWS-1:0][SCRAMBLER_W-1:0] masks;
+    for (int unsigned n = 0; n < MASK_ROWS; n++) begin
+      if (n < SCRAMBLER_W) begin
+        masks[n] = SCRAMBLER_W'(1) << n;
+      end else begin
+        masks[n] = masks[n-SCRAMBLER_TAP] ^ masks[n-SCRAMBLER_W];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [MASK_ROWS-1:0][SCRAMBLER_W-1:0] SCRAMBLER_MASKS = scrambler_masks();
+
+  function automatic beat_t scrambler_key(input logic [SCRAMBLER_W-1:0] state);
+    beat_t key;
+    for (int unsigned k = 0; k < BEAT_W; k++) begin
+      key[k] = ^(state & SCRAMBLER_MASKS[k]);
+    end
+    return key;
+  endfunction
+
+  function automatic logic [SCRAMBLER_W-1:0] scrambler_jump(input logic [SCRAMBLER_W-1:0] state,
+                                                            input int unsigned beats);
+    logic [SCRAMBLER_W-1:0] jumped;
+    for (int unsigned k = 0; k < SCRAMBLER_W; k++) begin
+      jumped[k] = ^(state & SCRAMBLER_MASKS[beats*BEAT_W+k]);
+    end
+    return jumped;
+  endfunction
+
+  // states and keys of beat positions 0 .. 3 of a frame
+  localparam logic [SCRAMBLER_W-1:0] STATE_BEAT1 = scrambler_jump(SCRAMBLER_SEED, 1);
+  localparam logic [SCRAMBLER_W-1:0] STATE_BEAT2 = scrambler_jump(SCRAMBLER_SEED, 2);
+  localparam logic [SCRAMBLER_W-1:0] STATE_BEAT3 = scrambler_jump(STATE_BEAT1, 2);
+  localparam beat_t KEY_BEAT0 = scrambler_key(SCRAMBLER_SEED);
+  localparam beat_t KEY_BEAT1 = scrambler_key(STATE_BEAT1);
+  localparam logic [BEAT_INDEX_W-1:0] START_STATE_INDEX = BEAT_INDEX_W'(3);
+
+  // ===========================================================================
+  // Start-up
+  // ===========================================================================
+  logic [START_W-1:0] start_count_r;
+  logic               started;
+  logic               running;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      start_count_r <= '0;
+    end else if (!started) begin
+      start_count_r <= start_count_r + 1'b1;
+    end
+  end
+
+  assign started = (start_count_r == START_W'(START_CYCLES));
+  assign running = i_run && started;
+
+  // ===========================================================================
+  // Host buffer
+  // ===========================================================================
+  // Host beats are scrambled on the way in. A beat transferred in the cycle
+  // of a zero beat takes the position after it, so it uses the second key.
+  logic                tready_r;
+  logic                push;
+  logic                pop;
+  logic                buffer_empty;
+  logic                buffer_full;
+  logic  [COUNT_W-1:0] buffer_count;
+  logic  [COUNT_W-1:0] buffer_count_nxt;
+  beat_t               push_beat;
+  beat_t               head_beat;
+  logic                zero_take;
+  beat_t               key_r            [2];
+
+  assign push      = i_tx_tvalid && tready_r;
+  assign push_beat = i_tx_tdata ^ (zero_take ? key_r[1] : key_r[0]);
+
+  yf_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(BUFFER_DEPTH)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(!i_run),
+      .i_push (push),
+      .i_data (push_beat),
+      .o_full (buffer_full),
+      .i_pop  (pop),
+      .o_data (head_beat),
+      .o_empty(buffer_empty),
+      .o_count(buffer_count)
+  );
+
+  assign buffer_count_nxt = buffer_count + COUNT_W'(push) - COUNT_W'(pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      tready_r <= 1'b0;
+    end else begin
+      tready_r <= (buffer_count_nxt < COUNT_W'(BUFFER_DEPTH));
+    end
+  end
+
+  assign o_tx_tready = tready_r;
+
+  // ===========================================================================
+  // Scrambler keys
+  // ===========================================================================
+  // key_r holds the keys of the next two free beat positions p and p + 1,
+  // state_r the states of p + 2 and p + 3, state_index_r the frame position
+  // of p + 3. Positions are taken by host beats on transfer and by zero beats.
+  logic  [             1:0] advance;
+  beat_t                    key_nxt         [2];
+  logic  [ SCRAMBLER_W-1:0] state_r         [2];
+  logic  [ SCRAMBLER_W-1:0] state_nxt       [2];
+  logic  [ SCRAMBLER_W-1:0] state_step1;
+  logic  [ SCRAMBLER_W-1:0] state_step2;
+  beat_t                    key_ahead       [2];
+  logic  [BEAT_INDEX_W-1:0] state_index_r;
+  logic  [BEAT_INDEX_W-1:0] state_index_nxt;
+
+  assign advance = 2'(push) + 2'(zero_take);
+
+  assign key_ahead[0] = scrambler_key(state_r[0]);
+  assign key_ahead[1] = scrambler_key(state_r[1]);
+
+  // frame restart
+  always_comb begin
+    state_step1 = scrambler_jump(state_r[1], 1);
+    state_step2 = scrambler_jump(state_r[1], 2);
+
+    if (state_index_r == LAST_BEAT) begin
+      state_step1 = SCRAMBLER_SEED;
+      state_step2 = STATE_BEAT1;
+    end else if (state_index_r == LAST_BEAT - 1'b1) begin
+      state_step2 = SCRAMBLER_SEED;
+    end
+  end
+
+  always_comb begin
+    key_nxt         = key_r;
+    state_nxt       = state_r;
+    state_index_nxt = state_index_r;
+
+    case (advance)
+      2'd1: begin
+        key_nxt[0]      = key_r[1];
+        key_nxt[1]      = key_ahead[0];
+        state_nxt[0]    = state_r[1];
+        state_nxt[1]    = state_step1;
+        state_index_nxt = (state_index_r == LAST_BEAT) ? '0 : state_index_r + 1'b1;
+      end
+      2'd2: begin
+        key_nxt[0]   = key_ahead[0];
+        key_nxt[1]   = key_ahead[1];
+        state_nxt[0] = state_step1;
+        state_nxt[1] = state_step2;
+        if (state_index_r == LAST_BEAT) begin
+          state_index_nxt = BEAT_INDEX_W'(1);
+        end else if (state_index_r == LAST_BEAT - 1'b1) begin
+          state_index_nxt = '0;
+        end else begin
+          state_index_nxt = state_index_r + BEAT_INDEX_W'(2);
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      key_r[0]      <= KEY_BEAT0;
+      key_r[1]      <= KEY_BEAT1;
+      state_r[0]    <= STATE_BEAT2;
+      state_r[1]    <= STATE_BEAT3;
+      state_index_r <= START_STATE_INDEX;
+    end else begin
+      key_r         <= key_nxt;
+      state_r       <= state_nxt;
+      state_index_r <= state_index_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Beat selection
+  // ===========================================================================
+  // A group is formed whenever the output register is free. It takes a beat
+  // when fewer than 444 bits are left, and a zero beat when none is waiting.
+  logic                                   group_valid_r;
+  logic                                   form;
+  logic                                   need_beat;
+  logic                                   take;
+  logic  [   FILL_W-1:0]                  fill_r;
+  beat_t                                  taken_beat;
+  logic  [BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_beat;
+
+  assign form       = running && (!group_valid_r || i_group_ready);
+  assign need_beat  = (fill_r < FILL_GROUP);
+  assign take       = form && need_beat;
+  assign zero_take  = take && buffer_empty;
+  assign pop        = take && !buffer_empty;
+
+  // a scrambled zero beat is its key
+  assign taken_beat = buffer_empty ? key_r[0] : head_beat;
+
+  // lane split
+  always_comb begin
+    for (int unsigned m = 0; m < LANE_BEAT_W; m++) begin
+      for (int unsigned lane = 0; lane < BRD_LANES; lane++) begin
+        lane_beat[lane][m] = taken_beat[BRD_LANES*m+lane];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Gearbox
+  // ===========================================================================
+  logic            [  BRD_LANES-1:0][   MERGE_W-1:0] shifted;
+  logic            [GROUP_STEPS-1:0]                 use_beat_step;
+  logic            [  BRD_LANES-1:0][LEFTOVER_W-1:0] leftover_r;
+  logic            [  BRD_LANES-1:0][LEFTOVER_W-1:0] leftover_nxt;
+  brd_info_group_t                                   group_info_r;
+  brd_info_group_t                                   group_info_nxt;
+  logic            [     FILL_W-1:0]                 fill_nxt;
+
+  // barrel shift by the fill, in steps of four bits
+  always_comb begin
+    for (int unsigned lane = 0; lane < BRD_LANES; lane++) begin
+      shifted[lane] = MERGE_W'(lane_beat[lane]);
+      for (int unsigned stage = 0; stage < SHIFT_STAGES; stage++) begin
+        if (fill_r[stage]) begin
+          shifted[lane] = shifted[lane] << (STEP_W << stage);
+        end
+      end
+    end
+  end
+
+  // A group bit comes from the new beat from the fill upward and from the
+  // leftover below it. Leftover bits above the fill are stale, so they are
+  // never cleared.
+  always_comb begin
+    for (int unsigned step = 0; step < GROUP_STEPS; step++) begin
+      use_beat_step[step] = need_beat && (fill_r <= FILL_W'(step));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < BRD_LANES; lane++) begin
+      for (int unsigned k = 0; k < BRD_GROUP_INFO_W; k++) begin
+        group_info_nxt[lane][k] = use_beat_step[k/STEP_W] ? shifted[lane][k] : leftover_r[lane][k];
+      end
+
+      if (need_beat) begin
+        leftover_nxt[lane] = shifted[lane][MERGE_W-1:BRD_GROUP_INFO_W];
+      end else begin
+        leftover_nxt[lane] = LEFTOVER_W'(leftover_r[lane][LEFTOVER_W-1:BRD_GROUP_INFO_W]);
+      end
+    end
+  end
+
+  assign fill_nxt = need_beat ? fill_r + FILL_GAIN : fill_r - FILL_GROUP;
+
+  always_ff @(posedge i_clk) begin
+    if (form) begin
+      leftover_r   <= leftover_nxt;
+      group_info_r <= group_info_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Group control
+  // ===========================================================================
+  logic [GROUP_INDEX_W-1:0] group_index_r;
+  logic                     group_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      group_valid_r <= 1'b0;
+      group_first_r <= 1'b0;
+      group_index_r <= '0;
+      fill_r        <= '0;
+    end else if (form) begin
+      group_valid_r <= 1'b1;
+      group_first_r <= (group_index_r == '0);
+      group_index_r <= (group_index_r == LAST_GROUP) ? '0 : group_index_r + 1'b1;
+      fill_r        <= fill_nxt;
+    end else if (i_group_ready) begin
+      group_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_group_valid = group_valid_r;
+  assign o_group_info  = group_info_r;
+  assign o_group_first = group_first_r;
+
+  // ===========================================================================
+  // Underrun
+  // ===========================================================================
+  logic host_seen_r;
+  logic underrun_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      host_seen_r <= 1'b0;
+      underrun_r  <= 1'b0;
+    end else begin
+      host_seen_r <= host_seen_r || push;
+      underrun_r  <= zero_take && host_seen_r;
+    end
+  end
+
+  assign o_underrun = underrun_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  if (BRD_FRAME_HOST_BEATS * LANE_BEAT_W != BRD_GROUPS_PER_FRAME * BRD_GROUP_INFO_W) begin : g_frame
+    $error("yf_ingress: a frame is not a whole number of groups");
+  end
+
+  if (BRD_GROUP_INFO_W % STEP_W != 0 || LANE_BEAT_W % STEP_W != 0) begin : g_step
+    $error("yf_ingress: shift step does not divide the group and beat widths");
+  end
+
+  // independent counts of the gearbox, the beat grid and the group grid
+  localparam int unsigned CHECK_BITS_W = $clog2(MERGE_W + 1);
+  localparam logic [BEAT_INDEX_W:0] POSITION_WRAP = (BEAT_INDEX_W + 1)'(BRD_FRAME_HOST_BEATS);
+
+  logic [            CHECK_BITS_W-1:0] check_bits_r;
+  logic [            CHECK_BITS_W-1:0] check_bits_gain;
+  logic [            BEAT_INDEX_W-1:0] check_taken_r;
+  logic [            BEAT_INDEX_W-1:0] check_free_position;
+  logic [              BEAT_INDEX_W:0] check_position_sum;
+  logic [           GROUP_INDEX_W-1:0] check_groups_r;
+  logic                                check_host_r;
+  logic                                check_running_r;
+  logic [BRD_LANES*BRD_GROUP_INFO_W:0] check_group;
+  logic [BRD_LANES*BRD_GROUP_INFO_W:0] check_group_r;
+  logic                                check_held_r;
+  logic [                         5:0] check_controls;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      check_bits_r <= '0;
+      check_taken_r <= '0;
+      check_groups_r <= '0;
+      check_host_r <= 1'b0;
+      check_running_r <= 1'b0;
+    end else begin
+      check_running_r <= started;
+      if (form) begin
+        check_bits_r <= check_bits_r + check_bits_gain - CHECK_BITS_W'(BRD_GROUP_INFO_W);
+      end
+      if (take) begin
+        check_taken_r <= (check_taken_r == LAST_BEAT) ? '0 : check_taken_r + 1'b1;
+      end
+      if (o_group_valid && i_group_ready) begin
+        check_groups_r <= (check_groups_r == LAST_GROUP) ? '0 : check_groups_r + 1'b1;
+      end
+      if (i_tx_tvalid && o_tx_tready) begin
+        check_host_r <= 1'b1;
+      end
+    end
+  end
+
+  assign check_group = {o_group_first, o_group_info};
+
+  // group offered and not taken, with its contents
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_held_r <= 1'b0;
+    end else begin
+      check_held_r <= i_run && o_group_valid && !i_group_ready;
+    end
+    check_group_r <= check_group;
+  end
+  assign check_controls = {
+    i_run, i_tx_tvalid, i_group_ready, o_group_valid, o_tx_tready, o_underrun
+  };
+
+  assign check_bits_gain = take ? CHECK_BITS_W'(LANE_BEAT_W) : '0;
+
+  // frame position of the next free beat position, and where the buffered
+  // beats say it should be
+  assign check_free_position = (state_index_r >= BEAT_INDEX_W'(3)) ?
+      state_index_r - BEAT_INDEX_W'(3) : state_index_r + BEAT_INDEX_W'(BRD_FRAME_HOST_BEATS - 3);
+  assign check_position_sum = {1'b0, check_taken_r} + (BEAT_INDEX_W + 1)'(buffer_count);
+
+  a_group_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_held_r |-> o_group_valid && check_group == check_group_r)
+  else $error("yf_ingress: group changed or dropped before ready");
+
+  a_group_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_running_r && i_run |-> o_group_valid)
+  else $error("yf_ingress: no group offered while running");
+
+  a_ready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_tx_tready)
+  else $error("yf_ingress: tready during reset");
+
+  a_ready_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_tx_tready)
+  else $error("yf_ingress: tready while not running");
+
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !buffer_full)
+  else $error("yf_ingress: host transfer into a full buffer");
+
+  a_first_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_run && o_group_valid && i_group_ready |-> o_group_first == (check_groups_r == '0))
+  else $error("yf_ingress: first flag off the 1152 group period");
+
+  a_fill_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_run |-> check_bits_r == CHECK_BITS_W'(fill_r) * CHECK_BITS_W'(STEP_W)
+      && check_bits_r <= CHECK_BITS_W'(LEFTOVER_W))
+  else $error("yf_ingress: gearbox fill wrong or past its capacity");
+
+  a_frame_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      form && group_index_r == '0 |-> fill_r == '0 && need_beat)
+  else $error("yf_ingress: gearbox not empty at a frame boundary");
+
+  a_frame_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> (check_taken_r == '0) == (group_index_r == '0))
+  else $error("yf_ingress: beat grid and group grid disagree");
+
+  a_beat_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_run |-> check_free_position == ((check_position_sum >= POSITION_WRAP) ?
+      BEAT_INDEX_W'(check_position_sum - POSITION_WRAP) : BEAT_INDEX_W'(check_position_sum)))
+  else $error("yf_ingress: scrambler position does not follow the buffered beats");
+
+  a_underrun_after_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_underrun |-> $past(check_host_r))
+  else $error("yf_ingress: underrun before the first host beat");
+
+  a_controls_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(check_controls))
+  else $error("yf_ingress: unknown handshake or control");
+`endif
+
+endmodule
