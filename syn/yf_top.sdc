@@ -5,7 +5,8 @@
 # =============================================================================
 # Clock
 # =============================================================================
-set clock_period 1.739
+# The period is in picoseconds, the time unit of the ASAP7 libraries.
+set clock_period 1739
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
