@@ -25,8 +25,9 @@ TEST_ARGS ?=
 MUTANT_ARGS ?=
 
 include tools/flow.mk
+include tools/synth.mk
 
-.PHONY: check lint test elab mutants formal clean
+.PHONY: check lint test elab mutants formal synth clean
 
 check: lint test elab mutants
 

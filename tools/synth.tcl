@@ -1,0 +1,118 @@
+# =============================================================================
+# synth.tcl : gatesyn synthesis of one top against one corner
+# =============================================================================
+
+# =============================================================================
+# Arguments
+# =============================================================================
+set required {top files sdc out period reset threads libs}
+
+foreach word $argv {
+  if {![regexp {^([a-z]+)=(.*)$} $word -> key value]} {
+    puts stderr "synth: bad argument '$word', expected key=value"
+    exit 1
+  }
+  set option($key) $value
+}
+foreach key $required {
+  if {![info exists option($key)]} {
+    puts stderr "synth: missing argument $key="
+    exit 1
+  }
+}
+
+# =============================================================================
+# File lists
+# =============================================================================
+# Nested lists are expanded here because read_rtl takes source files only.
+# Paths under -F count from the folder of that list, as the simulator reads
+# them. Any other option in a list is refused rather than dropped.
+proc list_files {list_file} {
+  set folder [file dirname $list_file]
+  set channel [open $list_file r]
+  set text [regsub -all -line {(//|#).*$} [read $channel] {}]
+  close $channel
+
+  set files {}
+  set index 0
+  while {$index < [llength $text]} {
+    set word [lindex $text $index]
+    incr index
+    switch -glob -- $word {
+      -F {
+        lappend files {*}[list_files [file join $folder [lindex $text $index]]]
+        incr index
+      }
+      -f {
+        lappend files {*}[list_files [lindex $text $index]]
+        incr index
+      }
+      -* - +* {
+        error "synth: option $word in $list_file is not supported"
+      }
+      default {
+        lappend files [file normalize [file join $folder $word]]
+      }
+    }
+  }
+  return $files
+}
+
+set sources [list_files $option(files)]
+if {[llength $sources] == 0} {
+  puts stderr "synth: no sources in $option(files)"
+  exit 1
+}
+
+# =============================================================================
+# Libraries and design
+# =============================================================================
+foreach lib $option(libs) {
+  read_liberty $lib
+}
+
+set_thread_count $option(threads)
+
+# Registers keep the polarity of the source, without which the equivalence
+# check cannot pair them.
+set_design_rules -same_polarity
+set_reset_inputs $option(reset)
+
+read_rtl -top $option(top) {*}$sources
+read_sdc $option(sdc)
+
+# =============================================================================
+# Clock check
+# =============================================================================
+# The libraries count time in picoseconds. A period written in nanoseconds
+# would be taken as a clock of under 2 ps, so the run stops instead.
+set clocks [get_clocks *]
+if {[llength $clocks] != 1} {
+  puts stderr "synth: expected one clock in $option(sdc), found [llength $clocks]"
+  exit 1
+}
+set period [get_property [lindex $clocks 0] period]
+if {abs($period - $option(period)) > 0.5} {
+  puts stderr "synth: clock period $period of $option(sdc) is not $option(period) (library time unit)"
+  exit 1
+}
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+synthesize
+
+# =============================================================================
+# Netlist and reports
+# =============================================================================
+set out $option(out)
+write_netlist $out/$option(top).v
+
+report_results > $out/results.rpt
+report_wns >> $out/results.rpt
+report_tns >> $out/results.rpt
+report_checks -path_count 20 > $out/timing.rpt
+report_checks -path_count 2000 -format end > $out/endpoints.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_cell_usage -flat > $out/area.rpt
+report_design_area >> $out/area.rpt
