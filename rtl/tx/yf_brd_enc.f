@@ -1,1 +1,2 @@
+yf_brd_enc_lane.sv
 yf_brd_enc.sv
