@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+# =============================================================================
+# yf_tx_check.py : compare captured TX line beats with the model
+# =============================================================================
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from yf_model import tx  # noqa: E402
+from yf_model import galois_check  # noqa: E402
+from yf_model.hexio import read_host_file, read_line_file  # noqa: E402
+
+
+class Report:
+    def __init__(self):
+        self.checks = 0
+        self.failures = 0
+
+    def check(self, condition, message):
+        self.checks += 1
+        if not condition:
+            self.failures += 1
+            print("ERROR: %s" % message)
+        return condition
+
+    def note(self, message):
+        print("  %s" % message)
+
+
+# =============================================================================
+# Bit classes of a frame
+# =============================================================================
+def bit_classes():
+    """Class of every line bit of a frame: 0 FEC, 1 FAW, 2 pad, 3 pilot, 4 unused."""
+    classes = np.full((tx.FRAME_BEATS, tx.BEAT_W), 4, dtype=np.uint8)
+    data = np.zeros(tx.FRAME_DATA_BITS, dtype=np.uint8)
+    data[:tx.FAW_W] = 1
+    data[tx.FAW_W:tx.PAD_END] = 2
+    classes[:, tx.DATA_POSITIONS] = data.reshape(tx.FRAME_BEATS, tx.DATA_PER_BEAT)
+    for symbol in tx.PILOT_SYMBOLS:
+        base = tx.SYMBOL_W * symbol
+        classes[:, base:base + tx.SYMBOL_W] = 3
+    return classes
+
+
+CLASS_NAMES = ("FEC data", "FAW", "pad", "pilot", "spare")
+
+
+# =============================================================================
+# Host beat alignment
+# =============================================================================
+def align(recovered, known, accepted):
+    """Walk the recovered host beats against the accepted ones.
+
+    Returns (sequence, kinds, error) where kinds holds 'host' or 'zero' per
+    recovered beat that has captured bits.
+    """
+    sequence = []
+    kinds = []
+    next_host = 0
+    for index in range(len(recovered)):
+        mask = known[index].astype(bool)
+        if not mask.any():
+            break
+        beat = recovered[index]
+        if next_host < len(accepted) and np.array_equal(beat[mask], accepted[next_host][mask]):
+            sequence.append(accepted[next_host])
+            kinds.append("host")
+            next_host += 1
+        elif not beat[mask].any():
+            sequence.append(np.zeros(tx.BEAT_W, dtype=np.uint8))
+            kinds.append("zero")
+        else:
+            return sequence, kinds, "host beat position %d matches neither accepted beat %d nor zero" % (
+                index, next_host)
+    return sequence, kinds, None
+
+
+# =============================================================================
+# One segment
+# =============================================================================
+def check_segment(report, number, cycles, line, pilot, accepted, args):
+    print("segment %d: %d line beats, %d accepted host beats" % (number, len(line), len(accepted)))
+    frames = len(line) / tx.FRAME_BEATS
+    report.note("%.2f frames captured" % frames)
+
+    if not report.check(len(line) > 0, "segment %d has no line beats" % number):
+        return 0
+    report.check(bool(np.all(np.diff(cycles) == 1)), "segment %d: line beats are not in consecutive cycles" % number)
+    report.check(bool(np.all(pilot == tx.PILOT_MASK_BITS)), "segment %d: pilot mask differs from symbols 0, 32, 64, 96" % number)
+
+    recovered, known = tx.host_from_line(line)
+    sequence, kinds, error = align(recovered, known, accepted)
+    report.check(error is None, "segment %d: %s" % (number, error))
+
+    leading = 0
+    while leading < len(kinds) and kinds[leading] == "zero":
+        leading += 1
+    inserted = [i for i, kind in enumerate(kinds) if kind == "zero" and i >= leading]
+    consumed = kinds.count("host")
+    report.note("%d leading zero beats, %d zero beats after the first host beat, %d host beats on the line"
+                % (leading, len(inserted), consumed))
+    if inserted:
+        report.note("zero beats at host positions %s" % _ranges(inserted))
+    if args.no_underruns:
+        report.check(not inserted, "segment %d: zero beats after the first host beat" % number)
+    report.check(consumed > 0 or not len(accepted), "segment %d: no accepted host beat reached the line" % number)
+    if number == args.final_segment:
+        backlog = len(accepted) - consumed
+        report.note("%d accepted host beats not yet on the line at the end" % backlog)
+        report.check(backlog < tx.FRAME_HOST_BEATS, "segment %d: %d accepted beats behind the line" % (number, backlog))
+
+    # line against the model
+    fill = list(accepted[consumed:]) if len(accepted) > consumed else []
+    host = np.array(sequence + fill, dtype=np.uint8).reshape(-1, tx.BEAT_W)
+    expected = tx.model_line(host, len(line))
+    diff = expected != line
+    classes = np.tile(bit_classes(), (-(-len(line) // tx.FRAME_BEATS), 1))[:len(line)]
+    for code, name in enumerate(CLASS_NAMES):
+        count = int(np.count_nonzero(diff & (classes == code)))
+        report.check(count == 0, "segment %d: %d %s bits differ from the model" % (number, count, name))
+    bad_beats = np.flatnonzero(diff.any(axis=1))
+    if len(bad_beats):
+        first = int(bad_beats[0])
+        report.note("first differing beat %d (frame %d beat %d, cycle %d), %d beats differ"
+                    % (first, first // tx.FRAME_BEATS, first % tx.FRAME_BEATS, cycles[first], len(bad_beats)))
+
+    # parity of every complete component, with galois
+    array, complete = tx.lane_arrays_from_line(line)
+    words, labels = galois_check.components_from_array(array, complete)
+    bad = galois_check.check_components(words)
+    report.note("%d complete components checked with galois" % len(words))
+    if args.min_frames and number == args.final_segment:
+        needed = args.min_frames * tx.BLOCK_ROWS_PER_FRAME * tx.B * tx.LANES
+        report.check(len(words) >= needed, "segment %d: %d complete components, %d needed" % (number, len(words), needed))
+    report.check(not bad, "segment %d: %d components fail the parity check, first %s"
+                 % (number, len(bad), [labels[i] for i in bad[:4]]))
+    return len(inserted)
+
+
+def _ranges(values):
+    parts = []
+    start = prev = values[0]
+    for value in values[1:] + [None]:
+        if value is not None and value == prev + 1:
+            prev = value
+            continue
+        parts.append("%d" % start if start == prev else "%d-%d" % (start, prev))
+        if value is not None:
+            start = prev = value
+    return ", ".join(parts)
+
+
+# =============================================================================
+# Testbench results
+# =============================================================================
+def read_results(path):
+    entries = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words:
+                entries.append(words)
+    return entries
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--line", default="line.hex", help="line beats written by the testbench")
+    parser.add_argument("--host", default="host.hex", help="accepted host beats written by the testbench")
+    parser.add_argument("--results", default="tb_results.txt", help="counter readings written by the testbench")
+    parser.add_argument("--counter-readings", type=int, default=0, help="CNT_TX_UNDERRUNS readings expected")
+    parser.add_argument("--segments", type=int, required=True, help="number of transmit starts expected")
+    parser.add_argument("--min-frames", type=int, default=0, help="complete frames needed in the last segment")
+    parser.add_argument("--no-underruns", action="store_true", help="only leading zero beats are allowed")
+    parser.add_argument("--self-test", action="store_true", help="also check the encoder against galois")
+    args = parser.parse_args()
+    args.final_segment = args.segments - 1
+
+    report = Report()
+    if args.self_test:
+        report.check(galois_check.check_encoder() == 0, "model encoder differs from galois")
+
+    line_segment, line_cycle, line_data, line_pilot = read_line_file(args.line)
+    host_segment, _, host_data = read_host_file(args.host)
+    segments = sorted(set(line_segment.tolist()))
+    report.check(segments == list(range(args.segments)),
+                 "line beats in segments %s, expected 0 to %d" % (segments, args.final_segment))
+
+    inserted = {}
+    for number in range(args.segments):
+        pick = line_segment == number
+        inserted[number] = check_segment(report, number, line_cycle[pick], line_data[pick], line_pilot[pick],
+                                         host_data[host_segment == number], args)
+
+    readings = 0
+    for words in read_results(args.results):
+        if words[0] == "underruns":
+            readings += 1
+            first, last, value = int(words[1]), int(words[2]), int(words[3])
+            expected = sum(inserted.get(n, 0) for n in range(first, last + 1))
+            report.check(value == expected, "CNT_TX_UNDERRUNS read %d, the line of segments %d to %d holds %d"
+                         % (value, first, last, expected))
+            report.note("CNT_TX_UNDERRUNS %d, expected %d" % (value, expected))
+
+    report.check(readings == args.counter_readings, "%d CNT_TX_UNDERRUNS readings in %s, %d expected"
+                 % (readings, args.results, args.counter_readings))
+
+    print("%d checks, %d failed" % (report.checks, report.failures))
+    if report.checks == 0 or report.failures:
+        print("CHECK FAILED")
+        return 1
+    print("CHECK PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

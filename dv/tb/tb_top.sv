@@ -1,0 +1,685 @@
+// =============================================================================
+// tb_top.sv : Yamba-FEC transmit and register testbench
+// =============================================================================
+
+module tb_top;
+  import yf_pkg::*;
+  import yf_tb_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  int     segment;
+  longint watchdog_limit;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                          apb_psel;
+  logic                          apb_penable;
+  logic                          apb_pwrite;
+  logic         [APB_ADDR_W-1:0] apb_paddr;
+  logic         [APB_DATA_W-1:0] apb_pwdata;
+  logic         [           3:0] apb_pstrb;
+  logic         [           2:0] apb_pprot;
+  logic         [APB_DATA_W-1:0] apb_prdata;
+  logic                          apb_pready;
+  logic                          apb_pslverr;
+  logic                          irq;
+  logic                          tx_tvalid;
+  logic                          tx_tready;
+  beat_t                         tx_tdata;
+  logic                          rx_tvalid;
+  beat_t                         rx_tdata_unused;
+  logic                          rx_tuser;
+  logic                          line_tx_valid;
+  beat_t                         line_tx_data;
+  symbol_mask_t                  line_tx_pilot;
+
+  yf_top u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_apb_psel     (apb_psel),
+      .i_apb_penable  (apb_penable),
+      .i_apb_pwrite   (apb_pwrite),
+      .i_apb_paddr    (apb_paddr),
+      .i_apb_pwdata   (apb_pwdata),
+      .i_apb_pstrb    (apb_pstrb),
+      .i_apb_pprot    (apb_pprot),
+      .o_apb_prdata   (apb_prdata),
+      .o_apb_pready   (apb_pready),
+      .o_apb_pslverr  (apb_pslverr),
+      .o_irq          (irq),
+      .i_tx_tvalid    (tx_tvalid),
+      .o_tx_tready    (tx_tready),
+      .i_tx_tdata     (tx_tdata),
+      .o_rx_tvalid    (rx_tvalid),
+      .i_rx_tready    (1'b1),
+      .o_rx_tdata     (rx_tdata_unused),
+      .o_rx_tuser     (rx_tuser),
+      .o_line_tx_valid(line_tx_valid),
+      .o_line_tx_data (line_tx_data),
+      .o_line_tx_pilot(line_tx_pilot),
+      .i_line_rx_valid(1'b0),
+      .i_line_rx_llr  ('0)
+  );
+
+  // ===========================================================================
+  // Bus-functional models
+  // ===========================================================================
+  yf_apb_master u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cycle  (cycle),
+      .o_psel   (apb_psel),
+      .o_penable(apb_penable),
+      .o_pwrite (apb_pwrite),
+      .o_paddr  (apb_paddr),
+      .o_pwdata (apb_pwdata),
+      .o_pstrb  (apb_pstrb),
+      .o_pprot  (apb_pprot),
+      .i_prdata (apb_prdata),
+      .i_pready (apb_pready),
+      .i_pslverr(apb_pslverr)
+  );
+
+  yf_axis_source u_host (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cycle  (cycle),
+      .i_segment(segment),
+      .o_tvalid (tx_tvalid),
+      .i_tready (tx_tready),
+      .o_tdata  (tx_tdata)
+  );
+
+  yf_line_monitor u_line (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cycle  (cycle),
+      .i_segment(segment),
+      .i_valid  (line_tx_valid),
+      .i_data   (line_tx_data),
+      .i_pilot  (line_tx_pilot)
+  );
+
+  // ===========================================================================
+  // Register addresses and fields
+  // ===========================================================================
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNDERRUNS_LO = REG_CNT_BASE + 8 * CNT_TX_UNDERRUNS;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNDERRUNS_HI = ADDR_UNDERRUNS_LO + 4;
+
+  localparam logic [31:0] CTRL_TX_RUN = 32'h1 << CTRL_TX_ENABLE;
+  localparam logic [31:0] CTRL_TX_SOFT = CTRL_TX_RUN | (32'h1 << CTRL_TX_SOFT_RESET);
+  localparam logic [31:0] CNT_SNAPSHOT = 32'h1;
+  localparam logic [31:0] CNT_CLEAR = 32'h3;
+  localparam logic [31:0] INT_UNDERRUN = 32'h1 << INT_TX_UNDERRUN;
+
+  int results;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_dut(input int cycles);
+    rst_n <= 1'b0;
+    wait_cycles(cycles);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+    u_apb.read(addr, data);
+  endtask
+
+  task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data);
+    u_apb.write(addr, data);
+  endtask
+
+  task automatic reg_expect(input string name, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [31:0] expected);
+    logic [31:0] data;
+    u_apb.read(addr, data);
+    check_equal(name, data, expected);
+  endtask
+
+  task automatic read_underruns(input bit clear, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    u_apb.write(REG_CNT_CTRL, clear ? CNT_CLEAR : CNT_SNAPSHOT);
+    u_apb.read(ADDR_UNDERRUNS_LO, low);
+    u_apb.read(ADDR_UNDERRUNS_HI, high);
+    check(high[31:16] == '0, "CNT_TX_UNDERRUNS_HI bits 31:16 are not zero");
+    value = longint'({high[15:0], low});
+  endtask
+
+  // Start the transmit direction with a CTRL write. The segment number moves
+  // at the edge of the access phase, so beats of the new run carry it.
+  task automatic tx_start(input logic [31:0] ctrl_value);
+    u_host.run_started = 1'b0;
+    u_host.gap_budget  = 0;
+    u_apb.write(REG_CTRL, ctrl_value);
+    segment <= segment + 1;
+    u_line.stop_allowed <= 1'b0;
+    u_line.start_cycle <= u_apb.access_cycle + 1;
+  endtask
+
+  // The first edge lets a segment change from tx_start reach the monitor.
+  task automatic wait_line_beats(input int unsigned beats);
+    do @(posedge clk); while (u_line.last_segment != segment || u_line.segment_beats < beats);
+  endtask
+
+  task automatic log_underruns(input int first, input int last, input longint value);
+    $fdisplay(results, "underruns %0d %0d %0d", first, last, value);
+    $display("CNT_TX_UNDERRUNS %0d for segments %0d to %0d", value, first, last);
+  endtask
+
+  // Checks ready and valid low for a number of cycles from the next edge.
+  task automatic expect_tx_idle(input int cycles, input string why);
+    repeat (cycles) begin
+      @(posedge clk);
+      check(tx_tready === 1'b0, $sformatf("o_tx_tready high in cycle %0d %s", cycle, why));
+      check(line_tx_valid === 1'b0, $sformatf("o_line_tx_valid high in cycle %0d %s", cycle, why));
+    end
+  endtask
+
+  // ===========================================================================
+  // tx_frames: three frames against the model
+  // ===========================================================================
+  task automatic test_tx_frames();
+    longint        underruns;
+    logic   [31:0] data;
+
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(3 * BRD_FRAME_BEATS + 8);
+
+    reg_expect("STATUS while running", REG_STATUS, 32'h1 << STATUS_TX_ACTIVE);
+    read_underruns(1'b0, underruns);
+    check(underruns == 0, $sformatf("CNT_TX_UNDERRUNS is %0d with the host ahead", underruns));
+    log_underruns(0, 0, underruns);
+    reg_read(REG_INT_STATUS, data);
+    check_equal("INT_STATUS with the host ahead", data, 0);
+    check(irq === 1'b0, "o_irq high without a cause");
+    $display("host beats: %0d accepted, valid in %0d cycles, %0d stall cycles", u_host.accepted,
+             u_host.valid_cycles, u_host.stall_cycles);
+  endtask
+
+  // ===========================================================================
+  // tx_backpressure: continuous host, buffer full, no beat lost
+  // ===========================================================================
+  task automatic test_tx_backpressure();
+    int unsigned low_ready = 0;
+    int unsigned offered_low = 0;
+    longint      underruns;
+
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+
+    while (u_line.last_segment != segment || u_line.segment_beats < BRD_FRAME_BEATS + 200) begin
+      @(posedge clk);
+      if (tx_tvalid && !tx_tready) offered_low++;
+      if (!tx_tready) low_ready++;
+    end
+    $display("ready low in %0d cycles, %0d of them with valid high, %0d beats accepted", low_ready,
+             offered_low, u_host.accepted);
+    check(offered_low > 0, "o_tx_tready never went low under a continuous host");
+    check(u_host.accepted > BRD_FRAME_HOST_BEATS, "too few host beats accepted in one frame");
+    read_underruns(1'b0, underruns);
+    log_underruns(0, 0, underruns);
+  endtask
+
+  // ===========================================================================
+  // tx_underrun: host pause in mid traffic
+  // ===========================================================================
+  task automatic test_tx_underrun();
+    longint      underruns;
+    int unsigned pause;
+
+    reg_write(REG_INT_ENABLE, INT_UNDERRUN);
+    tx_start(CTRL_TX_RUN);
+
+    // Leading zero beats before the first host beat are never counted.
+    wait_cycles(300);
+    read_underruns(1'b0, underruns);
+    check(underruns == 0, $sformatf("%0d underruns counted before the first host beat", underruns));
+    reg_expect("INT_STATUS before the first host beat", REG_INT_STATUS, 0);
+    check(irq === 1'b0, "o_irq high before the first host beat");
+    u_host.enable = 1'b1;
+
+    wait_line_beats(BRD_FRAME_BEATS + 300);
+    reg_expect("INT_STATUS with the host ahead", REG_INT_STATUS, 0);
+    check(irq === 1'b0, "o_irq high with the host ahead");
+
+    pause = 150 + $urandom_range(0, 100);
+    $display("host pause of %0d cycles from cycle %0d", pause, cycle);
+    u_host.enable = 1'b0;
+    wait_cycles(pause);
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+
+    wait_cycles(20);
+    check(irq === 1'b1, "o_irq low after counted underruns with INT_ENABLE bit 0 set");
+    reg_expect("INT_STATUS after the pause", REG_INT_STATUS, INT_UNDERRUN);
+
+    wait_line_beats(3 * BRD_FRAME_BEATS + 8);
+    read_underruns(1'b0, underruns);
+    check(underruns > 0, "no underrun counted after a host pause");
+    log_underruns(0, 0, underruns);
+  endtask
+
+  // ===========================================================================
+  // reset_rst_n: hardware reset in mid traffic
+  // ===========================================================================
+  task automatic test_reset_rst_n();
+    longint underruns;
+    longint release_cycle;
+
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(BRD_FRAME_BEATS + 400 + $urandom_range(0, 200));
+
+    // Reset for four cycles. The setup phase of the next write sits in the
+    // last reset cycle, so its access phase is the first cycle after it.
+    u_line.stop_allowed <= 1'b1;
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    fork
+      u_apb.write(REG_INT_ENABLE, INT_UNDERRUN);
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+        release_cycle = cycle + 1;
+        @(posedge clk);
+        check(tx_tready === 1'b0, "o_tx_tready high in the first cycle after i_rst_n");
+        check(line_tx_valid === 1'b0, "o_line_tx_valid high in the first cycle after i_rst_n");
+        check(tx_tvalid === 1'b1, "host did not offer a beat in the first cycle after i_rst_n");
+      end
+    join
+    check(u_apb.access_cycle == release_cycle, $sformatf(
+          "APB access phase ended in cycle %0d, first cycle after reset %0d",
+          u_apb.access_cycle,
+          release_cycle
+          ));
+
+    reg_expect("INT_ENABLE written in the first cycle", REG_INT_ENABLE, INT_UNDERRUN);
+    reg_expect("CTRL after i_rst_n", REG_CTRL, 0);
+    reg_expect("STATUS after i_rst_n", REG_STATUS, 0);
+    reg_expect("INT_STATUS after i_rst_n", REG_INT_STATUS, 0);
+    read_underruns(1'b0, underruns);
+    check(underruns == 0, "CNT_TX_UNDERRUNS not cleared by i_rst_n");
+    expect_tx_idle(50, "with TX_ENABLE cleared by i_rst_n");
+
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(BRD_FRAME_BEATS + 300);
+    read_underruns(1'b0, underruns);
+    log_underruns(1, 1, underruns);
+  endtask
+
+  // ===========================================================================
+  // reset_tx_soft: TX_SOFT_RESET in mid traffic
+  // ===========================================================================
+  task automatic test_reset_tx_soft();
+    longint kept;
+    longint underruns;
+    longint stop_cycle;
+    int     late_transfers;
+
+    reg_write(REG_INT_ENABLE, INT_UNDERRUN);
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(600);
+
+    // counted underruns that the soft reset must keep
+    u_host.enable = 1'b0;
+    wait_cycles(40);
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+    wait_cycles(400);
+    read_underruns(1'b0, kept);
+    check(kept > 0, "no underrun counted after a host pause");
+    log_underruns(0, 0, kept);
+    wait_line_beats(BRD_FRAME_BEATS + 100 + $urandom_range(0, 200));
+
+    // stop with the host offering in the same cycle
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, CTRL_TX_SOFT);
+    stop_cycle = u_apb.access_cycle;
+    late_transfers = int'(tx_tvalid && tx_tready);
+    @(posedge clk);
+    late_transfers += int'(tx_tvalid && tx_tready);
+    $display("%0d host transfers in the access phase of the soft reset and the cycle after",
+             late_transfers);
+    expect_tx_idle(30, "after TX_SOFT_RESET");
+
+    reg_expect("CTRL in soft reset", REG_CTRL, CTRL_TX_SOFT);
+    reg_expect("STATUS in soft reset", REG_STATUS, 0);
+    reg_expect("INT_STATUS kept by the soft reset", REG_INT_STATUS, INT_UNDERRUN);
+    read_underruns(1'b0, underruns);
+    check(underruns == kept, $sformatf(
+          "CNT_TX_UNDERRUNS %0d after the soft reset, %0d before", underruns, kept));
+    reg_write(REG_INT_STATUS, INT_UNDERRUN);
+
+    // restart with an APB access and the host offering right after it
+    tx_start(CTRL_TX_RUN);
+    fork
+      reg_expect("CTRL right after the restart", REG_CTRL, CTRL_TX_RUN);
+      begin
+        @(posedge clk);
+        check(tx_tready === 1'b0, "o_tx_tready high in the first cycle after the restart");
+        check(tx_tvalid === 1'b1, "host did not offer a beat in the first cycle after the restart");
+      end
+    join
+
+    wait_line_beats(BRD_FRAME_BEATS + 300);
+    read_underruns(1'b0, underruns);
+    check(underruns == kept, "zero beats before the first host beat after a restart were counted");
+    reg_expect("INT_STATUS after the restart", REG_INT_STATUS, 0);
+    log_underruns(0, 1, underruns);
+    $display("soft reset access phase in cycle %0d", stop_cycle);
+  endtask
+
+  // ===========================================================================
+  // regs: register map, strobes, errors, W1C, counters and o_irq
+  // ===========================================================================
+  typedef struct {
+    string                 name;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [31:0]           reset;
+    logic [31:0]           writable;
+  } reg_entry_t;
+
+  reg_entry_t reg_map[$];
+  logic [31:0] shadow[logic [APB_ADDR_W-1:0]];
+
+  function automatic void build_reg_map();
+    reg_map = '{
+        '{"ID", REG_ID, ID_VALUE, 32'h0},
+        '{"VERSION", REG_VERSION, VERSION_VALUE, 32'h0},
+        '{"CTRL", REG_CTRL, 32'h0, 32'h0000_1331},
+        '{"STATUS", REG_STATUS, 32'h0, 32'h0},
+        '{"INT_STATUS", REG_INT_STATUS, 32'h0, 32'h0},
+        '{"INT_ENABLE", REG_INT_ENABLE, 32'h0, 32'h0000_0001},
+        '{"ALIGN", REG_ALIGN, 32'h000C_0302, 32'h007F_0F0F},
+        '{"PILOT_CHECK", REG_PILOT_CHECK, 32'h0080_0010, 32'h0FFF_00FF},
+        '{"LOS_TIMEOUT", REG_LOS_TIMEOUT, 32'h0000_0100, 32'h0000_FFFF},
+        '{"EXT_SCALE", REG_EXT_SCALE, 32'h000C_0A08, 32'h001F_1F1F},
+        '{"CNT_CTRL", REG_CNT_CTRL, 32'h0, 32'h0},
+        '{"CNT_TX_UNDERRUNS_LO", ADDR_UNDERRUNS_LO, 32'h0, 32'h0},
+        '{"CNT_TX_UNDERRUNS_HI", ADDR_UNDERRUNS_HI, 32'h0, 32'h0}
+    };
+    foreach (reg_map[i]) shadow[reg_map[i].addr] = reg_map[i].reset;
+  endfunction
+
+  task automatic check_all_registers(input string when);
+    foreach (reg_map[i])
+      reg_expect($sformatf("%s %s", reg_map[i].name, when), reg_map[i].addr,
+                 shadow[reg_map[i].addr]);
+  endtask
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // Event counter from the underrun net between the ingress and the registers,
+  // used only to place writes on event cycles.
+  longint events_total;
+  logic   event_now;
+  assign event_now = u_dut.tx_underrun;
+  always @(posedge clk) if (rst_n && event_now === 1'b1) events_total <= events_total + 1;
+
+  task automatic test_regs();
+    logic        [          31:0] data;
+    logic        [          31:0] wdata;
+    logic        [           3:0] strb;
+    logic        [APB_ADDR_W-1:0] addr;
+    longint                       value;
+    longint                       previous;
+    longint                       base;
+    int unsigned                  set_seen;
+    int unsigned                  clear_seen;
+    logic        [APB_ADDR_W-1:0] unmapped   [$];
+
+    u_line.stop_allowed = 1'b1;
+    u_line.start_cycle  = cycle;
+    build_reg_map();
+
+    // reset values
+    check_all_registers("after reset");
+
+    // RW fields with random data and strobes, TX_ENABLE kept low
+    for (int round = 0; round < 40; round++) begin
+      foreach (reg_map[i]) begin
+        if (reg_map[i].writable == 0) continue;
+        addr  = reg_map[i].addr;
+        wdata = $urandom();
+        strb  = 4'($urandom());
+        if (addr == REG_CTRL) wdata[CTRL_TX_ENABLE] = 1'b0;
+        u_apb.write(addr, wdata, strb);
+        shadow[addr] = (shadow[addr] & ~(strobe_mask(strb) & reg_map[i].writable)) |
+            (wdata & strobe_mask(strb) & reg_map[i].writable);
+      end
+      check_all_registers($sformatf("after write round %0d", round));
+    end
+
+    // read-only registers ignore writes without an error
+    foreach (reg_map[i]) begin
+      if (reg_map[i].writable != 0 || reg_map[i].addr == REG_INT_STATUS) continue;
+      u_apb.write(reg_map[i].addr, 32'hFFFF_FFFF);
+    end
+    check_all_registers("after writes to read-only registers");
+
+    // unmapped addresses
+    unmapped = '{
+        12'h018,
+        12'h01C,
+        12'h02C,
+        12'h034,
+        12'h038,
+        12'h05C,
+        12'h064,
+        12'h07C,
+        12'h080,
+        12'h084,
+        12'h0A8,
+        12'h0B0,
+        12'h0B4,
+        12'h0C0,
+        12'h0C4,
+        12'h100,
+        12'h400,
+        12'h800,
+        12'hFFC
+    };
+    foreach (unmapped[i]) begin
+      u_apb.read(unmapped[i], data, 1'b1);
+      check_equal($sformatf("read of unmapped 0x%03h", unmapped[i]), data, 0);
+      u_apb.write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+    check_all_registers("after writes to unmapped addresses");
+
+    // byte addresses inside a register are not listed either
+    unmapped = '{12'h001, 12'h00A, 12'h013, 12'h0B9};
+    foreach (unmapped[i]) begin
+      u_apb.read(unmapped[i], data, 1'b1);
+      check_equal($sformatf("read of unaligned 0x%03h", unmapped[i]), data, 0);
+      u_apb.write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+    check_all_registers("after writes to unaligned addresses");
+
+    // back to defaults, then continuous counted underruns from a short host burst
+    u_apb.write(REG_CTRL, 0);
+    u_apb.write(REG_INT_ENABLE, 0);
+    shadow[REG_CTRL] = 0;
+    shadow[REG_INT_ENABLE] = 0;
+    u_host.gap_percent = 0;
+    u_host.beat_limit = 3;
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+    wait_cycles(200);
+    check(u_host.accepted == 3, "host burst of three beats not accepted");
+    check(irq === 1'b0, "o_irq high with INT_ENABLE clear");
+    reg_expect("INT_STATUS after underruns", REG_INT_STATUS, INT_UNDERRUN);
+
+    // W1C against events in the same cycle
+    set_seen   = 0;
+    clear_seen = 0;
+    for (int round = 0; round < 60; round++) begin
+      logic event_in_access;
+      u_apb.write(REG_INT_ENABLE, INT_UNDERRUN);
+      wait_cycles($urandom_range(0, 3));
+      u_apb.write(REG_INT_STATUS, 32'hFFFF_FFFF);
+      event_in_access = event_now;
+      @(posedge clk);
+      if (event_in_access) set_seen++;
+      else clear_seen++;
+      check(irq === event_in_access, $sformatf(
+            "o_irq %b after W1C with underrun event %b in the access phase", irq, event_in_access));
+    end
+    $display("W1C with an event in the access phase %0d times, without %0d times", set_seen,
+             clear_seen);
+    check(set_seen > 0 && clear_seen > 0, "W1C never met both an event and a quiet cycle");
+
+    // snapshot holds while the counter runs
+    read_underruns(1'b0, previous);
+    check(previous > 0, "CNT_TX_UNDERRUNS zero after underruns");
+    wait_cycles(50);
+    u_apb.read(ADDR_UNDERRUNS_LO, data);
+    check(data == previous[31:0], "CNT_TX_UNDERRUNS_LO changed without a snapshot");
+
+    // snapshot and clear against the event count
+    u_apb.write(REG_CNT_CTRL, CNT_CLEAR);
+    base = events_total;
+    wait_cycles($urandom_range(10, 40));
+    u_apb.write(REG_CNT_CTRL, CNT_SNAPSHOT);
+    value = events_total - base;
+    u_apb.read(ADDR_UNDERRUNS_LO, data);
+    check_equal("CNT_TX_UNDERRUNS_LO after clear and snapshot", data, value[31:0]);
+    u_apb.read(ADDR_UNDERRUNS_HI, data);
+    check_equal("CNT_TX_UNDERRUNS_HI after clear and snapshot", data, 0);
+    reg_expect("CNT_CTRL reads zero", REG_CNT_CTRL, 0);
+
+    // o_irq follows INT_STATUS and INT_ENABLE once the causes stop
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, 0);
+    wait_cycles(20);
+    u_apb.write(REG_INT_ENABLE, 0);
+    check(irq === 1'b1, "o_irq low in the access phase of the INT_ENABLE write");
+    @(posedge clk);
+    check(irq === 1'b0, "o_irq high in the cycle after INT_ENABLE was cleared");
+    reg_expect("INT_STATUS held with the cause disabled", REG_INT_STATUS, INT_UNDERRUN);
+    u_apb.write(REG_INT_ENABLE, 32'hFFFF_FFFF);
+    @(posedge clk);
+    check(irq === 1'b1, "o_irq low in the cycle after INT_ENABLE was set");
+    reg_expect("INT_ENABLE only keeps implemented causes", REG_INT_ENABLE, INT_UNDERRUN);
+    u_apb.write(REG_INT_STATUS, INT_UNDERRUN, 4'hE);
+    @(posedge clk);
+    check(irq === 1'b1, "W1C with byte 0 not strobed cleared the cause");
+    u_apb.write(REG_INT_STATUS, INT_UNDERRUN);
+    @(posedge clk);
+    check(irq === 1'b0, "o_irq high in the cycle after W1C without an event");
+    reg_expect("INT_STATUS after W1C", REG_INT_STATUS, 0);
+
+    // counter keeps its value until the next snapshot, clear to zero
+    read_underruns(1'b0, value);
+    read_underruns(1'b1, value);
+    read_underruns(1'b0, value);
+    check(value == 0, "CNT_TX_UNDERRUNS not zero after a clear with TX stopped");
+  endtask
+
+  // ===========================================================================
+  // Receive port of this release
+  // ===========================================================================
+  a_rx_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_tvalid && !rx_tuser)
+  else check(1'b0, $sformatf("o_rx_tvalid or o_rx_tuser high in cycle %0d", cycle));
+
+  // ===========================================================================
+  // Handshake trace for debugging
+  // ===========================================================================
+  int trace;
+
+  initial begin
+    string path;
+    trace = 0;
+    if ($value$plusargs("TRACE=%s", path)) trace = $fopen(path, "w");
+  end
+
+  always @(posedge clk) begin
+    if (trace != 0) begin
+      $fdisplay(
+          trace,
+          "%0d rst %b host %b%b underrun %b info %b%b coded %b%b line %b apb %b%b%b%b %h %h %h %b irq %b",
+          cycle, rst_n, tx_tvalid, tx_tready, u_dut.tx_underrun, u_dut.info_valid, u_dut.info_ready,
+          u_dut.coded_valid, u_dut.coded_ready, line_tx_valid, apb_psel, apb_penable, apb_pwrite,
+          apb_pready, apb_paddr, apb_pwdata, apb_prdata, apb_pslverr, irq);
+    end
+  end
+
+  // ===========================================================================
+  // Test selection, watchdog and verdict
+  // ===========================================================================
+  initial begin
+    string test;
+    string path;
+
+    clk = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+    segment = -1;
+    events_total = 0;
+    watchdog_limit = 60000;
+    if ($value$plusargs("WATCHDOG=%d", watchdog_limit))
+      $display("watchdog at %0d cycles", watchdog_limit);
+    if (!$value$plusargs("RESULTS_FILE=%s", path)) path = "tb_results.txt";
+    results = $fopen(path, "w");
+    if (!$value$plusargs("TEST=%s", test)) test = "";
+
+    reset_dut(5);
+
+    case (test)
+      "tx_frames", "random_init": test_tx_frames();
+      "tx_backpressure": test_tx_backpressure();
+      "tx_underrun": test_tx_underrun();
+      "reset_rst_n": test_reset_rst_n();
+      "reset_tx_soft": test_reset_tx_soft();
+      "regs": test_regs();
+      default: check(1'b0, $sformatf("unknown test '%s'", test));
+    endcase
+
+    wait_cycles(4);
+    $fclose(results);
+    $display("%0d checks, %0d failed, %0d cycles", checks_run, checks_failed, cycle);
+    if (checks_run > 0 && checks_failed == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fflush();
+      $error("test %s failed", test);
+    end
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (cycle >= watchdog_limit) begin
+      $display("TEST FAILED");
+      $fflush();
+      $error("watchdog expired after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+endmodule
