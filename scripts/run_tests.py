@@ -11,7 +11,8 @@
 #   file lists    .f lists and sources, relative to the repository root;
 #                 a list is read with its paths relative to the list
 #   top           testbench module, optionally followed by the module that
-#                 --random-init starts from random state (the DUT)
+#                 --random-init starts from random state (the DUT), and the
+#                 word random-init to start that test from random state always
 #   seeds         seeds separated by spaces or commas, or a range such as 1-4
 #   plusargs      plusargs of the run, or "-"
 #   pre-command   shell command run before the simulation, or "-"
@@ -119,8 +120,12 @@ def read_lists(root):
                 raise ListError(f"{where}: test {name} also defined at {names[name]}")
             names[name] = where
             top_words = top.split()
+            random_init = "random-init" in top_words
+            top_words = [word for word in top_words if word != "random-init"]
             if len(top_words) not in (1, 2):
                 raise ListError(f"{where}: top must be one or two module names")
+            if random_init and len(top_words) != 2:
+                raise ListError(f"{where}: random-init needs the DUT module after the top")
             if not files.split():
                 raise ListError(f"{where}: no file list")
             tests.append({
@@ -129,6 +134,7 @@ def read_lists(root):
                 "files": files.split(),
                 "top": top_words[0],
                 "dut": top_words[1] if len(top_words) == 2 else "",
+                "random_init": random_init,
                 "seeds": parse_seeds(seeds, where),
                 "plusargs": shlex.split(optional(plusargs)),
                 "pre": optional(pre),
@@ -292,7 +298,7 @@ class Runner:
         build_dir.mkdir(parents=True)
         fields = {"files": str(files_path), "top": test["top"], "dir": str(build_dir / "obj")}
         command = fill(VERILATOR_BUILD, fields)
-        if self.options.random_init:
+        if self.options.random_init or test["random_init"]:
             command += VERILATOR_RANDOM_BUILD
         command += shlex.split(os.environ.get("YF_VERILATOR_FLAGS", ""))
         status, log_path = run_step(command, build_dir, "build.log", env, self.options.timeout)
@@ -323,7 +329,8 @@ class Runner:
         files_path = run_dir / "files.f"
         files_path.write_text("".join(word + "\n" for word in sources))
 
-        if self.options.random_init and not test["dut"]:
+        random_init = self.options.random_init or test["random_init"]
+        if random_init and not test["dut"]:
             return finish("fail", "list", "--random-init needs the DUT module after the top")
         fields = {"files": str(files_path), "top": test["top"], "seed": str(seed),
                   "plusargs": test["plusargs"], "dut": test["dut"]}
@@ -341,7 +348,7 @@ class Runner:
             if status != "ok":
                 return finish("timeout" if status == "timeout" else "build", "build", status, log)
             command = [str(binary), f"+verilator+seed+{seed}"] + test["plusargs"]
-            if self.options.random_init:
+            if random_init:
                 command += VERILATOR_RANDOM_RUN
         else:
             status, log = run_step(fill(self.templates["build"], fields), run_dir,
@@ -349,7 +356,7 @@ class Runner:
             if status != "ok":
                 return finish("timeout" if status == "timeout" else "build", "build", status, log)
             command = fill(self.templates["run"], fields)
-            if self.options.random_init:
+            if random_init:
                 command += fill(self.templates["random"], fields)
         status, log = run_step(command, run_dir, "sim.log", env, self.options.timeout)
         if status == "timeout":
