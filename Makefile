@@ -27,9 +27,9 @@ MUTANT_ARGS ?=
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: check lint test elab mutants formal synth clean
+.PHONY: check lint test elab mutants formal schedule synth clean
 
-check: lint test elab mutants
+check: lint test elab mutants formal schedule
 
 # =============================================================================
 # Lint
@@ -56,6 +56,15 @@ test:
 # =============================================================================
 mutants:
 	python3 scripts/mutants.py $(MUTANT_ARGS) run -j $(JOBS)
+
+# =============================================================================
+# Window schedule
+# =============================================================================
+# Checks the braided window banking and beat schedule of doc/braided_window.rst
+# for bank conflicts, visibility and ring reuse, and that planted schedule
+# faults are caught.
+schedule:
+	python3 dv/model/yf_win_check.py --self-test
 
 # =============================================================================
 # Formal proofs
