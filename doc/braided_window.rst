@@ -331,7 +331,7 @@ Stage 4 front, slot ``s``   0         stage 5 back HD write of slot ``s-1``
 Stage 5 back, slot ``s``    1         stage 4 front HD write of slot ``s-1``
 ==========================  ========  ===================================
 
-This gives exactly the masked write of interface section 9.1, including the
+This gives exactly the masked write of interface section 9.7, including the
 channel sign half, which no decode changes. Stage 4 back writes a new word
 (the decisions of its conversion with its own corrections, and the channel
 signs), because the row has no HD content before it. Stage 5 front writes

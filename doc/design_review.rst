@@ -101,7 +101,7 @@ yet.
      - serious
      - A decode writes only the bits it corrected, with bit enables, and
        writes the value, not a toggle. Same-beat writes to one bit resolve
-       to the later stage (interface section 9.1).
+       to the later stage (interface section 9.7).
      - Not built yet. Planned: window unit test with three errors in one
        block column, and the model following the same rule.
    * - 10
@@ -109,7 +109,7 @@ yet.
        one-port macros of the kit cannot give, and the flow has one clock.
      - serious
      - The windows are banked for one-port RAMs with at most one access per
-       bank and beat (interface section 9.1).
+       bank and beat (interface section 9.7).
      - Not built yet. Planned: an assertion in the window on one access per
        bank and beat, and layout with the one-port macros.
    * - 11
@@ -118,6 +118,6 @@ yet.
      - serious
      - A programmable timeout in core cycles without line valid declares
        loss of signal (``LOS_TIMEOUT``), and the SD and SF interval is
-       counted in core cycles (interface section 9.2).
+       counted in core cycles (interface sections 9.3 and 9.8).
      - Not built yet. Planned: test with valid held low while locked,
        checking LOS, flush, signal fail and the interrupt.

@@ -467,7 +467,95 @@ and ``o_tx_tready`` can rise from the second cycle after the access phase.
 9. Receive direction
 ====================
 
-9.1 Rules for the decoder windows
+9.1 Data flow
+-------------
+
+The receive direction runs while ``CTRL.RX_ENABLE`` is 1 and
+``CTRL.RX_SOFT_RESET`` is 0. While it runs, every beat with
+``i_line_rx_valid`` high is taken. Beats are counted as a stream, and LLR
+``i`` of the ``b``-th beat taken since the start is stream position
+``1024*b + i``. While ``CTRL.LOOPBACK`` is 1 the line RX inputs are ignored
+and every transmitted line beat is taken instead, with LLR +15 for a 0 bit
+and -15 for a 1 bit.
+
+The receiver searches the stream for frames, decodes the frames it is
+locked to, and delivers their information as host beats in order. The host
+beats of a frame are the 999 beats of section 6.1, descrambled, so an
+error-free link returns every transmitted host beat. No host beat is produced
+while the receiver is unlocked.
+
+9.2 Frame alignment
+-------------------
+
+A frame start is a stream position ``q`` at which the 128 LLRs of data bits
+0 to 127 of a beat (section 3.1, counted from ``q``) match the FAW. An LLR
+mismatches its FAW bit when it is zero or when its sign differs from the bit
+(a negative LLR stands for 1). The candidate matches when at most
+``ALIGN.FAW_TOLERANCE`` LLRs mismatch. Every position of every beat taken is
+tried.
+
+While unlocked, the first match (the lowest position when several occur in
+one beat) becomes a candidate, and the candidate is checked again one frame
+later, at ``q + 1190*1024``. The receiver locks when the candidate has
+matched ``ALIGN.LOCK_COUNT`` times in a row. A miss drops the candidate and
+the search goes on. While locked, the FAW is checked at every expected frame
+start, and ``ALIGN.LOSS_COUNT`` misses in a row declare loss of lock. The
+search keeps running while locked, and a candidate at another position that
+reaches ``ALIGN.LOCK_COUNT`` matches in a row replaces the locked position
+with a loss of lock and a lock in the same cycle.
+
+Decoding starts with the frame whose FAW completed the lock, and its block
+row 0 is row ``R0`` of the decoder (section 9.5).
+
+9.3 Loss of signal
+------------------
+
+While locked, the receiver checks the 32 pilot LLRs of every frame beat. A
+pilot LLR is bad when it is zero or when its sign differs from the pilot bit
+of section 3.3 (the amplitude bits are 0). The bad LLRs are counted over
+windows of ``PILOT_CHECK.WINDOW`` beats, starting at the lock. When the count
+of a window reaches ``PILOT_CHECK.THRESHOLD``, loss of signal (LOS) is
+declared at once. LOS is also declared when ``i_line_rx_valid`` has been low
+for ``LOS_TIMEOUT.CYCLES`` consecutive core clock cycles while locked (with
+``CTRL.LOOPBACK`` the transmitted beats count as valid). LOS ends the lock
+like a loss of lock, and the search starts again.
+
+9.4 Flush
+---------
+
+A loss of lock, LOS, a stop of the receive direction or a change of
+``CTRL.MODE`` flushes the receive direction. Every row in the decoder windows
+and every host beat not yet complete is discarded, and nothing of the old
+lock leaves afterwards. Host beats already complete in the output FIFO are
+kept and delivered. The next lock starts from an empty decoder.
+
+9.5 Decoding and fail flags
+---------------------------
+
+The braided decoder follows the braided window specification and the
+decoder algorithm. Before row ``R0`` of a lock the decoder assumes zero rows
+that it treats as certain. Because the transmitter need not have restarted,
+every host beat holding bits of rows ``R0`` to ``R0+20`` is flagged, whatever
+its syndromes.
+
+A host beat is flagged with ``o_rx_tuser`` when any of its information bits
+lies in a failed block row of either lane, when it holds bits of rows
+``R0`` to ``R0+20``, or when it is the first beat delivered after a FIFO drop.
+A block row fails when one of its 16 back components has a non-zero syndrome
+or an odd weight on its final decisions, or when a component that holds bits
+of the row as front bits failed in its last hard decode.
+
+9.6 Host output
+---------------
+
+The host beats leave through an output FIFO of at least 64 beats. When the
+FIFO is empty and ``i_rx_tready`` is high, a host beat leaves a fixed number
+of cycles after the line beat that carries its last bit, whatever the error
+load. When the FIFO is full, a completed host beat is dropped, counted in
+``CNT_FIFO_DROPS``, and raises the ``FIFO_DROP`` cause, and the next beat
+delivered is flagged.
+
+9.7 Rules for the decoder windows
 ---------------------------------
 
 The rules below bind the braided and staircase decoders. They are stated
@@ -483,15 +571,12 @@ here because they decide what the reference model computes.
   read or a write, per beat. The banking and the schedule of each window are
   chosen so that no beat asks for two accesses to one bank.
 
-9.2 Loss of signal and alarms
------------------------------
+9.8 Alarms
+----------
 
-Loss of signal (LOS) is declared while the receiver is locked by the pilot
-check of section 7.5, or when ``i_line_rx_valid`` has been low for
-``LOS_TIMEOUT.CYCLES`` consecutive core clock cycles. LOS flushes the
-receive direction like a loss of lock. The signal degrade and signal fail
-measurement interval is counted in core clock cycles, so it ends during an
-outage, and an interval that held LOS or unlocked time raises signal fail.
+The signal degrade and signal fail measurement interval is counted in core
+clock cycles, so it ends during an outage, and an interval that held LOS or
+unlocked time raises signal fail.
 
 10. Requests that meet
 ======================
@@ -508,7 +593,7 @@ Counter event and snapshot with clear      event is the first count after the cl
 Counter at its maximum and an event        counter stays at its maximum
 Soft reset write and host transfer         transfer in the same cycle is accepted and
                                            then discarded by the stop
-Two decodes write one bit in one beat      later stage wins (section 9.1)
+Two decodes write one bit in one beat      later stage wins (section 9.7)
 =========================================  ==========================================
 
 11. Not implemented

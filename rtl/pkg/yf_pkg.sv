@@ -96,6 +96,23 @@ package yf_pkg;
   localparam int unsigned BRD_FRAME_HOST_BEATS  = 999;
 
   // ===========================================================================
+  // Braided receive interfaces
+  // ===========================================================================
+  localparam int unsigned BRD_LANE_BEAT_W    = DATA_PER_BEAT / BRD_LANES;    // 496 LLRs
+  localparam int unsigned BRD_LANE_FIRST_W   = BRD_FIRST_FEC_W / BRD_LANES;  // 80 LLRs
+  localparam int unsigned BRD_ROWS_PER_FRAME = 2 * BRD_PAIRS_PER_FRAME;      // 288
+  localparam int unsigned BRD_ROW_INFO_W     = BRD_B * BRD_INFO_W;           // 1776 per lane
+  localparam int unsigned BRD_HISTORY_ROWS   = BRD_SPAN;                     // rows flagged after lock
+  localparam int unsigned EXT_W              = 5;
+  localparam int unsigned SOFT_LATENCY       = 14;
+  localparam int unsigned HARD_LATENCY       = 6;
+  localparam int unsigned ROW_COUNT_W        = 13;  // corrected bits of one row pair
+  localparam int unsigned SLOT_COUNT_W       = 6;   // failed components of one slot
+
+  typedef logic [BRD_LANES-1:0][BRD_LANE_BEAT_W-1:0][LLR_W-1:0] brd_lane_llr_t;
+  typedef logic [BRD_LANES-1:0][BRD_ROW_INFO_W-1:0] brd_row_info_t;
+
+  // ===========================================================================
   // Staircase frame
   // ===========================================================================
   localparam int unsigned STC_FRAME_BEATS      = 2268;
