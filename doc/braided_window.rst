@@ -379,6 +379,24 @@ handed to egress with the FIN read in beat 12. Flags of rows ``s - 101`` to
 ``s - 80`` are live in slot ``s``, so 22 flags per lane are kept. Components
 whose rows are history contribute nothing.
 
+Every block of row ``R`` has had its last write when egress reads it from
+FIN, and so have the front blocks of every component ``(R, r)``, which left
+earlier. The window therefore checks every component on its final decisions
+as its rows leave, with 17-bit partial-syndrome accumulators like those of
+the encoder. When row ``R`` is read, column ``c`` of its block ``(R, C)``
+adds the front bits ``16*C`` to ``16*C + 15`` of component
+``(R + 21 - 2C, c)``, and row ``r`` of the row adds the back bits of
+component ``(R, r)``, which completes it. Each contribution is the bit times
+its syndrome column: the 16 bits of ``(S1, S3)`` and the parity. A
+completed component with a non-zero syndrome or parity fails, and its back
+row ``R`` is flagged in the same read, because back bits are the last to
+change. History rows contribute zero. The number of such failures of the
+row pair is handed to egress with the row (``o_row_uncorrectable``), and 22
+block rows of 16 accumulators per lane are live.
+
+The fail flag handed to egress is the flag above, or the final check, or the
+row index rule: every row ``R`` below 21 of a lock is flagged.
+
 10. Latency
 ===========
 

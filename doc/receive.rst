@@ -1,0 +1,88 @@
+.. ============================================================================
+.. receive.rst : units and internal interfaces of the receive direction
+.. ============================================================================
+
+==========================
+Receive direction units
+==========================
+
+1. Design
+=========
+
+The braided receive direction is a chain of three units. ``yf_rxfrm`` finds
+and tracks the frames, realigns the stream to the frame grid, removes the
+FAW, the pad and the pilots and splits the FEC data into the two lanes.
+``yf_brd_dec`` holds the braided window (``yf_brd_win``) with its soft
+engines (``yf_siso``) and hard word decoders (``yf_bch_hd_word``), and hands
+every decoded block row pair to ``yf_egress``. ``yf_egress`` merges the
+lanes, descrambles, packs host beats, attaches the fail flags and buffers
+the beats in the output FIFO.
+
+Everything from the output of ``yf_rxfrm`` to the row hand-over advances only
+on a frame beat (``beat`` below), so every decoder time is counted in beats.
+The types and widths named here are in ``yf_pkg``.
+
+2. Framing to decoder
+=====================
+
+``yf_rxfrm`` drives the signals given in the following table. All of them are
+registers.
+
+=====================  ====================  ========================================
+Signal                 Type                  Meaning
+=====================  ====================  ========================================
+``o_beat``             logic                 a frame beat of the locked frame grid
+``o_beat_first``       logic                 with ``o_beat``, beat 0 of a frame
+``o_lane_llr``         ``brd_lane_llr_t``    lane LLRs of the beat
+``o_flush``            logic                 one-cycle pulse, discard all rows
+=====================  ====================  ========================================
+
+``o_lane_llr[l][j]`` is the LLR of FEC data bit ``f0 + 2*j + l`` of the frame,
+where ``f0`` is the first FEC data bit of the beat (section 3.2 of the
+interface specification). Beat 0 of a frame carries 80 LLRs per lane in
+``j`` = 0 to 79 and every other beat 496. Entries beyond them are zero.
+
+``o_beat`` is high only while locked, for every beat of every frame from the
+frame whose FAW completed the lock. The first ``o_beat`` after a lock always
+has ``o_beat_first`` set. ``o_flush`` is raised on every loss of lock, LOS,
+stop of the receive direction and mode change, and no ``o_beat`` comes in
+the same cycle.
+
+3. Decoder to egress
+====================
+
+``yf_brd_dec`` drives the signals given in the following table, once per
+slot, in the beat given by the braided window specification (section 9).
+
+======================  ====================  ========================================
+Signal                  Type                  Meaning
+======================  ====================  ========================================
+``o_row_valid``         logic                 a block row pair leaves the window
+``o_row_first``         logic                 with ``o_row_valid``, frame row 0
+``o_row_info``          ``brd_row_info_t``    information bits of the row pair
+``o_row_fail``          logic                 the row of either lane failed
+``o_row_ones``          ROW_COUNT_W bits      corrected ones of the row pair
+``o_row_zeros``         ROW_COUNT_W bits      corrected zeros of the row pair
+``o_row_uncorrectable`` SLOT_COUNT_W bits     back components failing the final check
+======================  ====================  ========================================
+
+``o_row_info[l][111*i + c]`` is the final decision of column ``c`` (0 to
+110) of row ``i`` (0 to 15) of the block row of lane ``l``. Frame row ``s``
+(0 to 287) holds scrambled information bits ``3552*s`` to ``3552*s + 3551``
+of its frame, bit ``3552*s + 2*m + l`` being ``o_row_info[l][m]``.
+
+``o_row_fail`` follows the row rule of interface section 9.5, including the
+rows ``R0`` to ``R0+20`` of a lock. Corrected ones are the bits of the 16 x
+128 array of each lane whose final decision is 1 and whose channel LLR is
+zero or positive, and corrected zeros those whose final decision is 0 and
+whose channel LLR is negative.
+
+4. Egress to host
+=================
+
+``yf_egress`` takes the row pairs in order. Host beat ``b`` (0 to 998) of a
+frame is information bits ``1024*b`` to ``1024*b + 1023``, xored with the
+scrambler sequence of interface section 3.4. It is complete when its last row
+pair has arrived, and it is flagged when any row pair holding its bits is
+flagged. After ``i_flush`` the egress discards every incomplete host beat and
+waits for the next ``o_row_first``.
