@@ -525,9 +525,9 @@ like a loss of lock, and the search starts again.
 
 A loss of lock, LOS, a stop of the receive direction or a change of
 ``CTRL.MODE`` flushes the receive direction. Every row in the decoder windows
-and every host beat not yet complete is discarded, and nothing of the old
-lock leaves afterwards. Host beats already complete in the output FIFO are
-kept and delivered. The next lock starts from an empty decoder.
+and every host beat not yet complete is discarded, so no incomplete host beat
+of the old lock leaves afterwards. Host beats already complete are kept in
+the output FIFO and delivered. The next lock starts from an empty decoder.
 
 9.5 Decoding and fail flags
 ---------------------------
@@ -551,9 +551,10 @@ of the row as front bits failed in its last hard decode.
 The host beats leave through an output FIFO of at least 64 beats. When the
 FIFO is empty and ``i_rx_tready`` is high, a host beat leaves a fixed number
 of cycles after the line beat that carries its last bit, whatever the error
-load. When the FIFO is full, a completed host beat is dropped, counted in
-``CNT_FIFO_DROPS``, and raises the ``FIFO_DROP`` cause, and the next beat
-delivered is flagged.
+load. A completed host beat that finds 64 beats in the FIFO is dropped, even
+when the host takes a beat in the same cycle. The drop is counted in
+``CNT_FIFO_DROPS`` and raises the ``FIFO_DROP`` cause, and the next host beat
+that enters the FIFO after the drop is flagged.
 
 9.7 Rules for the decoder windows
 ---------------------------------
