@@ -540,7 +540,8 @@ its syndromes.
 
 A host beat is flagged with ``o_rx_tuser`` when any of its information bits
 lies in a failed block row of either lane, when it holds bits of rows
-``R0`` to ``R0+20``, or when it is the first beat delivered after a FIFO drop.
+``R0`` to ``R0+20``, or when it is the first beat that enters the output FIFO after a
+drop.
 A block row fails when one of its 16 back components has a non-zero syndrome
 or an odd weight on its final decisions, or when a component that holds bits
 of the row as front bits failed in its last hard decode.

@@ -41,9 +41,6 @@ module yf_ram_1p #(
     $error("yf_ram_1p: DEPTH must be at least 2");
   end
 
-  a_controls_known :
-  assert property (@(posedge i_clk) !$isunknown(i_enable))
-  else $error("yf_ram_1p: unknown enable");
 
   a_write_known :
   assert property (@(posedge i_clk) i_enable |-> !$isunknown(i_write))

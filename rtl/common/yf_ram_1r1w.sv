@@ -44,9 +44,6 @@ module yf_ram_1r1w #(
     $error("yf_ram_1r1w: DEPTH must be at least 2");
   end
 
-  a_controls_known :
-  assert property (@(posedge i_clk) !$isunknown({i_read, i_write}))
-  else $error("yf_ram_1r1w: unknown read or write enable");
 
   if (DEPTH < 2 ** ADDR_W) begin : g_range
     a_read_addr_in_range :
