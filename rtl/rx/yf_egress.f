@@ -1,0 +1,4 @@
+yf_egress_gearbox.sv
+yf_egress_descrambler.sv
+yf_egress_fifo.sv
+yf_egress.sv

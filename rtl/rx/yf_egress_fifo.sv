@@ -1,0 +1,289 @@
+// =============================================================================
+// yf_egress_fifo.sv : host beat FIFO with bypass and drop
+// =============================================================================
+
+module yf_egress_fifo
+  import yf_pkg::*;
+(
+    input  logic  i_clk,
+    input  logic  i_rst_n,
+    input  logic  i_run,
+    input  logic  i_beat_valid,
+    input  beat_t i_beat_data,
+    input  logic  i_beat_fail,
+    output logic  o_rx_tvalid,
+    input  logic  i_rx_tready,
+    output beat_t o_rx_tdata,
+    output logic  o_rx_tuser,
+    output logic  o_drop_event,
+    output logic  o_failed_beat_event
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+  // The FIFO holds 64 host beats, counting the head and skid registers. The
+  // RAM keeps a power-of-two depth so that its addresses wrap by themselves,
+  // and at most 62 of its words are in use.
+  localparam int unsigned DEPTH = 64;
+  localparam int unsigned STAGE_DEPTH = 2;
+  localparam int unsigned RAM_DEPTH = DEPTH;
+  localparam int unsigned RAM_USED = DEPTH - STAGE_DEPTH;
+  localparam int unsigned ENTRY_W = BEAT_W + 1;
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned RAM_COUNT_W = $clog2(RAM_USED + 1);
+  localparam int unsigned ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
+
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+  // count_r holds every beat taken and not yet transferred. stage_count_r
+  // counts the head and skid registers, read_pending_r a RAM read whose word
+  // arrives this cycle and ram_count_r the words left in the RAM.
+  logic   [      COUNT_W-1:0] count_r;
+  logic   [      COUNT_W-1:0] count_nxt;
+  logic   [STAGE_COUNT_W-1:0] stage_count_r;
+  logic   [STAGE_COUNT_W-1:0] stage_count_nxt;
+  logic   [  RAM_COUNT_W-1:0] ram_count_r;
+  logic   [  RAM_COUNT_W-1:0] ram_count_nxt;
+  logic   [       ADDR_W-1:0] write_addr_r;
+  logic   [       ADDR_W-1:0] write_addr_nxt;
+  logic   [       ADDR_W-1:0] read_addr_r;
+  logic   [       ADDR_W-1:0] read_addr_nxt;
+  logic                       read_pending_r;
+  logic                       head_valid_r;
+  logic                       drop_pending_r;
+  logic                       drop_pending_nxt;
+
+  logic                       pop;
+  logic                       take;
+  logic                       drop;
+  logic                       bypass;
+  logic                       ram_write;
+  logic                       ram_read;
+  logic   [STAGE_COUNT_W-1:0] stage_kept;
+
+  entry_t                     in_entry;
+  entry_t                     ram_entry;
+
+  assign pop = o_rx_tvalid && i_rx_tready;
+  assign take = i_beat_valid && (count_r != FULL_COUNT);
+  assign drop = i_beat_valid && (count_r == FULL_COUNT);
+  assign stage_kept = stage_count_r - STAGE_COUNT_W'(pop);
+
+  // A new beat skips the RAM when the RAM is empty and the registers have
+  // room after the word arriving from the RAM. A RAM read is started only when
+  // its word will find room, so the head never waits for the RAM while it
+  // holds words.
+  assign bypass = take && (ram_count_r == '0)
+      && ((stage_kept + STAGE_COUNT_W'(read_pending_r)) < STAGE_COUNT_W'(STAGE_DEPTH));
+  assign ram_write = take && !bypass;
+  assign ram_read = (ram_count_r != '0)
+      && ((stage_kept + STAGE_COUNT_W'(read_pending_r)) < STAGE_COUNT_W'(STAGE_DEPTH));
+
+  assign in_entry = {i_beat_fail || drop_pending_r, i_beat_data};
+
+  always_comb begin
+    count_nxt        = count_r + COUNT_W'(take) - COUNT_W'(pop);
+    stage_count_nxt  = stage_kept + STAGE_COUNT_W'(read_pending_r) + STAGE_COUNT_W'(bypass);
+    ram_count_nxt    = ram_count_r + RAM_COUNT_W'(ram_write) - RAM_COUNT_W'(ram_read);
+    write_addr_nxt   = write_addr_r;
+    read_addr_nxt    = read_addr_r;
+    drop_pending_nxt = drop_pending_r;
+
+    if (ram_write) begin
+      write_addr_nxt = write_addr_r + 1'b1;
+    end
+
+    if (ram_read) begin
+      read_addr_nxt = read_addr_r + 1'b1;
+    end
+
+    if (drop) begin
+      drop_pending_nxt = 1'b1;
+    end else if (take) begin
+      drop_pending_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      count_r        <= '0;
+      stage_count_r  <= '0;
+      ram_count_r    <= '0;
+      write_addr_r   <= '0;
+      read_addr_r    <= '0;
+      read_pending_r <= 1'b0;
+      head_valid_r   <= 1'b0;
+      drop_pending_r <= 1'b0;
+    end else begin
+      count_r        <= count_nxt;
+      stage_count_r  <= stage_count_nxt;
+      ram_count_r    <= ram_count_nxt;
+      write_addr_r   <= write_addr_nxt;
+      read_addr_r    <= read_addr_nxt;
+      read_pending_r <= ram_read;
+      head_valid_r   <= (stage_count_nxt != '0);
+      drop_pending_r <= drop_pending_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+  // Ready is kept out of the RAM enables. The RAM is read whenever it holds a
+  // word, and the read is taken only when the word has room, so an untaken
+  // read repeats next cycle. Every beat taken is written, and the write
+  // address moves on only when the beat did not bypass the RAM. The written
+  // word is always free, because the RAM never holds more than 62 words.
+  // Both enables are forced low in reset, because the wrapper checks them for
+  // unknowns in every cycle.
+  logic ram_read_enable;
+  logic ram_write_enable;
+
+  assign ram_read_enable  = (ram_count_r != '0);
+  assign ram_write_enable = take;
+
+  yf_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_ram (
+      .i_clk       (i_clk),
+      .i_read      (ram_read_enable),
+      .i_read_addr (read_addr_r),
+      .o_read_data (ram_entry),
+      .i_write     (ram_write_enable),
+      .i_write_addr(write_addr_r),
+      .i_write_data(in_entry),
+      .i_write_mask('1)
+  );
+
+  // ===========================================================================
+  // Head and skid registers
+  // ===========================================================================
+  // Entries in age order: the kept head, the kept skid, the RAM word and the
+  // bypassed beat. The first two of them fill the head and the skid.
+  entry_t head_r;
+  entry_t head_nxt;
+  entry_t skid_r;
+  entry_t skid_nxt;
+  entry_t arrival;
+
+  assign arrival = read_pending_r ? ram_entry : in_entry;
+
+  always_comb begin
+    head_nxt = head_r;
+    skid_nxt = skid_r;
+
+    if (stage_count_r == '0 || pop) begin
+      if (stage_count_r == STAGE_COUNT_W'(STAGE_DEPTH)) begin
+        head_nxt = skid_r;
+        skid_nxt = arrival;
+      end else begin
+        head_nxt = arrival;
+        skid_nxt = in_entry;
+      end
+    end else if (stage_count_r == STAGE_COUNT_W'(1)) begin
+      skid_nxt = arrival;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+    skid_r <= skid_nxt;
+  end
+
+  assign o_rx_tvalid = head_valid_r;
+  assign o_rx_tdata  = head_r[BEAT_W-1:0];
+  assign o_rx_tuser  = head_r[BEAT_W];
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_drop_event        <= 1'b0;
+      o_failed_beat_event <= 1'b0;
+    end else begin
+      o_drop_event        <= drop && i_run;
+      o_failed_beat_event <= pop && o_rx_tuser;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic   check_stall_r;
+  entry_t check_head_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_stall_r <= 1'b0;
+    end else begin
+      check_stall_r <= o_rx_tvalid && !i_rx_tready && i_run;
+    end
+    check_head_r <= head_r;
+  end
+
+  a_stream_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_stall_r |-> o_rx_tvalid && head_r == check_head_r)
+  else $error("yf_egress_fifo: stream changed before ready");
+
+  a_count_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r == COUNT_W'(stage_count_r) + COUNT_W'(read_pending_r) + COUNT_W'(ram_count_r))
+  else $error("yf_egress_fifo: occupancy does not match its parts");
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r <= FULL_COUNT && ram_count_r <= RAM_COUNT_W'(RAM_USED))
+  else $error("yf_egress_fifo: overflow");
+
+  a_ram_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ram_write |-> ram_count_r < RAM_COUNT_W'(RAM_USED) || ram_read)
+  else $error("yf_egress_fifo: write into a full RAM");
+
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0)
+  else $error("yf_egress_fifo: transfer from an empty FIFO");
+
+  a_ram_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_read |-> ram_count_r != '0)
+  else $error("yf_egress_fifo: read from an empty RAM");
+
+  a_skid_full_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_count_r == STAGE_COUNT_W'(STAGE_DEPTH) |-> !read_pending_r)
+  else $error("yf_egress_fifo: RAM word arrives at full head and skid");
+
+  a_valid_register :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_tvalid == (stage_count_r != '0))
+  else $error("yf_egress_fifo: valid does not match the head and skid count");
+
+  a_stage_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_count_r <= STAGE_COUNT_W'(STAGE_DEPTH)
+      && stage_kept + STAGE_COUNT_W'(read_pending_r) + STAGE_COUNT_W'(bypass)
+         <= STAGE_COUNT_W'(STAGE_DEPTH))
+  else $error("yf_egress_fifo: head and skid overfilled");
+
+  a_no_bubble :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_tvalid == (count_r != '0))
+  else $error("yf_egress_fifo: head empty while beats are held");
+
+  a_controls_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_run, i_beat_valid, i_rx_tready}
+  ))
+  else $error("yf_egress_fifo: unknown run, valid or ready");
+`endif
+
+endmodule
