@@ -110,7 +110,8 @@ which is the case for symbols 0, 32, 64 and 96 of every beat. It is zero while
 two's complement number. LLR ``i`` belongs to line bit ``i``. A positive
 value favours a 0 bit, zero carries no information, and -16 is treated as
 -15. The line cannot be held off. Every beat with ``i_line_rx_valid`` high is
-taken while the receive direction runs, and discarded otherwise.
+taken while the receive direction runs, and discarded otherwise. An LLR of
+-16 is changed to -15 where it is taken.
 
 2.4 APB4
 --------
@@ -494,15 +495,16 @@ mismatches its FAW bit when it is zero or when its sign differs from the bit
 ``ALIGN.FAW_TOLERANCE`` LLRs mismatch. Every position of every beat taken is
 tried.
 
-While unlocked, the first match (the lowest position when several occur in
-one beat) becomes a candidate, and the candidate is checked again one frame
+While unlocked, the first match (the lowest stream position when several
+are found together) becomes a candidate, and the candidate is checked again one frame
 later, at ``q + 1190*1024``. The receiver locks when the candidate has
 matched ``ALIGN.LOCK_COUNT`` times in a row. A miss drops the candidate and
 the search goes on. While locked, the FAW is checked at every expected frame
 start, and ``ALIGN.LOSS_COUNT`` misses in a row declare loss of lock. The
 search keeps running while locked, and a candidate at another position that
 reaches ``ALIGN.LOCK_COUNT`` matches in a row replaces the locked position
-with a loss of lock and a lock in the same cycle.
+with a loss of lock and a lock in the same cycle. A candidate survives a loss
+of lock by FAW misses and is dropped by LOS.
 
 Decoding starts with the frame whose FAW completed the lock, and its block
 row 0 is row ``R0`` of the decoder (section 9.5).
@@ -515,10 +517,11 @@ pilot LLR is bad when it is zero or when its sign differs from the pilot bit
 of section 3.3 (the amplitude bits are 0). The bad LLRs are counted over
 windows of ``PILOT_CHECK.WINDOW`` beats, starting at the lock. When the count
 of a window reaches ``PILOT_CHECK.THRESHOLD``, loss of signal (LOS) is
-declared at once. LOS is also declared when ``i_line_rx_valid`` has been low
+declared at once. The first window starts with beat 0 of the frame that
+completed the lock. A ``WINDOW`` or ``THRESHOLD`` of 0 acts as 1. LOS is also declared when ``i_line_rx_valid`` has been low
 for ``LOS_TIMEOUT.CYCLES`` consecutive core clock cycles while locked (with
 ``CTRL.LOOPBACK`` the transmitted beats count as valid). LOS ends the lock
-like a loss of lock, and the search starts again.
+and is also counted as a loss of lock, and the search starts again.
 
 9.4 Flush
 ---------
@@ -550,9 +553,12 @@ of the row as front bits failed in its last hard decode.
 ---------------
 
 The host beats leave through an output FIFO of at least 64 beats. When the
-FIFO is empty and ``i_rx_tready`` is high, a host beat leaves a fixed number
-of cycles after the line beat that carries its last bit, whatever the error
-load. A completed host beat that finds 64 beats in the FIFO is dropped, even
+FIFO is empty and ``i_rx_tready`` is high, host beat ``b`` of a frame leaves a
+fixed number of frame beats after the line beat that completes the last block
+row holding its bits, plus a fixed number of cycles that depends only on
+``b``, whatever the error load. With ``i_line_rx_valid`` high in every cycle
+the latency of every host beat in cycles is therefore the same on every
+run. A completed host beat that finds 64 beats in the FIFO is dropped, even
 when the host takes a beat in the same cycle. The drop is counted in
 ``CNT_FIFO_DROPS`` and raises the ``FIFO_DROP`` cause, and the next host beat
 that enters the FIFO after the drop is flagged.

@@ -43,7 +43,22 @@ interface specification). Beat 0 of a frame carries 80 LLRs per lane in
 ``j`` = 0 to 79 and every other beat 496. Entries beyond them are zero.
 
 ``o_beat`` is high only while locked, for every beat of every frame from the
-frame whose FAW completed the lock. The first ``o_beat`` after a lock always
+frame whose FAW completed the lock. Frame beats of the old lock that have not
+been presented when a loss is decided are dropped, because ``o_flush`` must
+come before the first beat of the next lock.
+
+The framer also drives the status and event outputs given in the following
+table. Events are one-cycle pulses.
+
+=======================  ======================================================
+Signal                   Meaning
+=======================  ======================================================
+``o_locked``             level, high while locked
+``o_los``                pulse, LOS declared
+``o_lock_event``         pulse, lock reached
+``o_lock_loss_event``    pulse, lock lost by FAW misses, by LOS or by a stop
+``o_frame_event``        pulse, an expected frame start checked while locked
+=======================  ====================================================== The first ``o_beat`` after a lock always
 has ``o_beat_first`` set. ``o_flush`` is raised on every loss of lock, LOS,
 stop of the receive direction and mode change, and no ``o_beat`` comes in
 the same cycle.
