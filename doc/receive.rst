@@ -56,7 +56,7 @@ Signal                   Meaning
 ``o_locked``             level, high while locked
 ``o_los``                pulse, LOS declared
 ``o_lock_event``         pulse, lock reached
-``o_lock_loss_event``    pulse, lock lost by FAW misses, by LOS or by a stop
+``o_lock_loss_event``    pulse, lock lost by FAW misses or by LOS
 ``o_frame_event``        pulse, an expected frame start checked while locked
 =======================  ====================================================== The first ``o_beat`` after a lock always
 has ``o_beat_first`` set. ``o_flush`` is raised on every loss of lock, LOS,
