@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_top.sv : Yamba-FEC transmit and register testbench
+// tb_top.sv : Yamba-FEC top-level testbench
 // =============================================================================
 
 module tb_top;
@@ -37,8 +37,11 @@ module tb_top;
   logic                          tx_tready;
   beat_t                         tx_tdata;
   logic                          rx_tvalid;
-  beat_t                         rx_tdata_unused;
+  logic                          rx_tready;
+  beat_t                         rx_tdata;
   logic                          rx_tuser;
+  logic                          line_rx_valid;
+  llr_beat_t                     line_rx_llr;
   logic                          line_tx_valid;
   beat_t                         line_tx_data;
   symbol_mask_t                  line_tx_pilot;
@@ -61,14 +64,14 @@ module tb_top;
       .o_tx_tready    (tx_tready),
       .i_tx_tdata     (tx_tdata),
       .o_rx_tvalid    (rx_tvalid),
-      .i_rx_tready    (1'b1),
-      .o_rx_tdata     (rx_tdata_unused),
+      .i_rx_tready    (rx_tready),
+      .o_rx_tdata     (rx_tdata),
       .o_rx_tuser     (rx_tuser),
       .o_line_tx_valid(line_tx_valid),
       .o_line_tx_data (line_tx_data),
       .o_line_tx_pilot(line_tx_pilot),
-      .i_line_rx_valid(1'b0),
-      .i_line_rx_llr  ('0)
+      .i_line_rx_valid(line_rx_valid),
+      .i_line_rx_llr  (line_rx_llr)
   );
 
   // ===========================================================================
@@ -108,6 +111,25 @@ module tb_top;
       .i_valid  (line_tx_valid),
       .i_data   (line_tx_data),
       .i_pilot  (line_tx_pilot)
+  );
+
+  yf_line_rx_driver u_line_rx (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_cycle(cycle),
+      .o_valid(line_rx_valid),
+      .o_llr  (line_rx_llr)
+  );
+
+  yf_axis_sink u_host_rx (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_cycle  (cycle),
+      .i_segment(segment),
+      .i_tvalid (rx_tvalid),
+      .o_tready (rx_tready),
+      .i_tdata  (rx_tdata),
+      .i_tuser  (rx_tuser)
   );
 
   // ===========================================================================
@@ -600,11 +622,129 @@ module tb_top;
     check(value == 0, "CNT_TX_UNDERRUNS not zero after a clear with TX stopped");
   endtask
 
+
   // ===========================================================================
-  // Receive port of this release
+  // Receive tests
+  // ===========================================================================
+  // The receive direction is checked after the run by the scoreboard
+  // (dv/model/yf_model/rx_check.py), from the line RX log, the host RX
+  // capture and rx_runs.txt, which holds the cycles in which the receive
+  // direction starts and stops.
+  localparam logic [31:0] CTRL_RX_RUN = 32'h1 << CTRL_RX_ENABLE;
+  localparam logic [31:0] CTRL_RX_SOFT = CTRL_RX_RUN | (32'h1 << CTRL_RX_SOFT_RESET);
+  localparam logic [31:0] CTRL_LOOP = CTRL_TX_RUN | CTRL_RX_RUN | (32'h1 << CTRL_LOOPBACK);
+  localparam logic [APB_ADDR_W-1:0] ADDR_FIFO_DROPS_LO = REG_CNT_BASE + 8 * CNT_FIFO_DROPS;
+
+  bit rx_test;
+  int runs;
+
+  task automatic rx_log(input string what, input longint at);
+    $fdisplay(runs, "%s %0d", what, at);
+  endtask
+
+  task automatic rx_start(input logic [31:0] ctrl_value);
+    u_apb.write(REG_CTRL, ctrl_value);
+    rx_log("start", u_apb.access_cycle + 1);
+  endtask
+
+  task automatic rx_stop(input logic [31:0] ctrl_value);
+    u_apb.write(REG_CTRL, ctrl_value);
+    rx_log("stop", u_apb.access_cycle + 1);
+  endtask
+
+  task automatic wait_rx_idle(input int cycles);
+    int quiet = 0;
+    while (quiet < cycles) begin
+      @(posedge clk);
+      quiet = rx_tvalid === 1'b1 ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic test_rx();
+    string              mode;
+    int unsigned        loopback_cycles;
+    logic        [31:0] data;
+    longint             release_cycle;
+
+    rx_test = 1'b1;
+    if (!$value$plusargs("RX_MODE=%s", mode)) mode = "line";
+    runs = $fopen("rx_runs.txt", "w");
+
+    if (mode == "loopback") begin
+      // the transmitted beats loop back, the line RX inputs carry noise
+      loopback_cycles = 4 * BRD_FRAME_BEATS + 600;
+      void'($value$plusargs("RX_CYCLES=%d", loopback_cycles));
+      u_host.enable = 1'b1;
+      tx_start(CTRL_LOOP);
+      rx_log("start", u_apb.access_cycle + 1);
+      wait_cycles(loopback_cycles);
+      u_line.stop_allowed <= 1'b1;
+      rx_stop(0);
+    end else begin
+      u_line_rx.open_files();
+      rx_start(CTRL_RX_RUN);
+      u_line_rx.enable = 1'b1;
+
+      if (mode == "reset") begin
+        wait_cycles(3 * BRD_FRAME_BEATS + $urandom_range(0, 400));
+
+        // hardware reset, then an APB access and a line beat in the first cycle after it
+        rst_n <= 1'b0;
+        rx_log("stop", cycle + 1);
+        wait_cycles(3);
+        fork
+          u_apb.write(REG_ALIGN, 32'h000C_0302);
+          begin
+            @(posedge clk);
+            rst_n <= 1'b1;
+            release_cycle = cycle + 1;
+            @(posedge clk);
+            check(line_rx_valid === 1'b1, "no line beat in the first cycle after i_rst_n");
+          end
+        join
+        check(u_apb.access_cycle == release_cycle, $sformatf(
+              "APB access phase in cycle %0d, first cycle after reset %0d",
+              u_apb.access_cycle,
+              release_cycle
+              ));
+        reg_expect("CTRL after i_rst_n", REG_CTRL, 0);
+        rx_start(CTRL_RX_RUN);
+        wait_cycles(3 * BRD_FRAME_BEATS + $urandom_range(0, 400));
+
+        // RX soft reset alone, released with a register access right after it
+        rx_stop(CTRL_RX_SOFT);
+        wait_cycles(20);
+        rx_start(CTRL_RX_RUN);
+        fork
+          reg_expect("CTRL right after the RX soft reset", REG_CTRL, CTRL_RX_RUN);
+          begin
+            @(posedge clk);
+            check(line_rx_valid === 1'b1, "no line beat in the first cycle after the soft reset");
+          end
+        join
+      end
+
+      while (!u_line_rx.done) @(posedge clk);
+      wait_rx_idle(1000);
+      if (mode == "backpressure") begin
+        u_apb.write(REG_CNT_CTRL, CNT_SNAPSHOT);
+        u_apb.read(ADDR_FIFO_DROPS_LO, data, 1'b0);
+        $fdisplay(results, "fifo_drops %0d", data);
+      end
+      rx_stop(0);
+    end
+    wait_rx_idle(100);
+    $display("line RX: %0d beats driven; host RX: %0d beats, %0d flagged, %0d stall cycles",
+             u_line_rx.beats_driven, u_host_rx.received, u_host_rx.flagged, u_host_rx.stall_cycles);
+    check(u_host_rx.received > 0, "no host RX beat received");
+    $fclose(runs);
+  endtask
+
+  // ===========================================================================
+  // Receive port outside the receive tests
   // ===========================================================================
   a_rx_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !rx_tvalid && !rx_tuser)
+  assert property (@(posedge clk) disable iff (!rst_n) !rx_test |-> !rx_tvalid && !rx_tuser)
   else check(1'b0, $sformatf("o_rx_tvalid or o_rx_tuser high in cycle %0d", cycle));
 
   // ===========================================================================
@@ -641,6 +781,7 @@ module tb_top;
     cycle = 0;
     segment = -1;
     events_total = 0;
+    rx_test = 1'b0;
     watchdog_limit = 60000;
     if ($value$plusargs("WATCHDOG=%d", watchdog_limit))
       $display("watchdog at %0d cycles", watchdog_limit);
@@ -657,6 +798,7 @@ module tb_top;
       "reset_rst_n": test_reset_rst_n();
       "reset_tx_soft": test_reset_tx_soft();
       "regs": test_regs();
+      "rx": test_rx();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
 

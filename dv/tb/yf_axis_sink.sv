@@ -1,0 +1,92 @@
+// =============================================================================
+// yf_axis_sink.sv : AXI4-Stream host sink with random backpressure
+// =============================================================================
+
+module yf_axis_sink
+  import yf_pkg::*;
+  import yf_tb_pkg::*;
+(
+    input  logic   i_clk,
+    input  logic   i_rst_n,
+    input  longint i_cycle,
+    input  int     i_segment,
+    input  logic   i_tvalid,
+    output logic   o_tready,
+    input  beat_t  i_tdata,
+    input  logic   i_tuser
+);
+
+  // ===========================================================================
+  // Controls set by the test
+  // ===========================================================================
+  int unsigned ready_percent;
+
+  int unsigned received;
+  int unsigned flagged;
+  int unsigned stall_cycles;
+
+  int          file;
+  bit          armed;
+
+  initial begin
+    string path;
+    ready_percent = 100;
+    received = 0;
+    flagged = 0;
+    stall_cycles = 0;
+    armed = 1'b0;
+    o_tready = 1'b0;
+    void'($value$plusargs("RX_READY_PCT=%d", ready_percent));
+    if (!$value$plusargs("HOST_RX_FILE=%s", path)) path = "host_rx.hex";
+    file = $fopen(path, "w");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+  end
+
+  // Ready changes on the falling edge, so the DUT samples it without a race.
+  always @(negedge i_clk) o_tready <= ($urandom() % 100) < ready_percent;
+
+  // ===========================================================================
+  // Capture
+  // ===========================================================================
+  always @(posedge i_clk) begin
+    armed <= 1'b1;
+    if (armed && i_rst_n && i_tvalid === 1'b1) begin
+      if (o_tready) begin
+        $fdisplay(file, "%0d %0d %b %h", i_segment, i_cycle, i_tuser, i_tdata);
+        received <= received + 1;
+        if (i_tuser) flagged <= flagged + 1;
+      end else begin
+        stall_cycles <= stall_cycles + 1;
+      end
+    end
+  end
+
+  final $fclose(file);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  a_valid_known :
+  assert property (@(posedge i_clk) armed && i_rst_n |-> !$isunknown(i_tvalid))
+  else check(1'b0, $sformatf("o_rx_tvalid is unknown in cycle %0d", i_cycle));
+
+  a_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !o_tready |=> i_tvalid)
+  else check(1'b0, $sformatf("o_rx_tvalid dropped before the transfer in cycle %0d", i_cycle));
+
+  a_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !o_tready |=> $stable(
+      i_tdata
+  ) && $stable(
+      i_tuser
+  ))
+  else
+    check(1'b0, $sformatf("o_rx_tdata or tuser changed before the transfer in cycle %0d", i_cycle));
+
+  a_data_known :
+  assert property (@(posedge i_clk) armed && i_rst_n && i_tvalid |-> !$isunknown(
+      {i_tdata, i_tuser}
+  ))
+  else check(1'b0, $sformatf("unknown o_rx_tdata or o_rx_tuser in cycle %0d", i_cycle));
+
+endmodule
