@@ -44,6 +44,8 @@ module yf_regs
   localparam int unsigned STROBES = APB_DATA_W / 8;
   localparam int unsigned COUNTER_STRIDE = 8;
   localparam int unsigned COUNTER_HI_W = COUNTER_W - APB_DATA_W;
+  localparam int unsigned COUNT_PARTS = 4;
+  localparam int unsigned COUNT_PART_W = COUNTER_W / COUNT_PARTS;
 
   localparam config_t CONFIG_RESET = '{
       mode: MODE_BRAIDED,
@@ -316,11 +318,17 @@ module yf_regs
   // ===========================================================================
   // Counters
   // ===========================================================================
+  // Events, snapshot and clear are registered before they act, so they keep
+  // their order and the snapshot rules hold for the event cycle at the port.
+  // A counter is split into parts, and each part takes the carry of the part
+  // below it one cycle later. A snapshot adds the carry still pending.
   logic                                           count_snapshot;
   logic                                           count_clear;
+  logic                                           snapshot_r;
+  logic                                           clear_r;
   logic [COUNTERS-1:COUNTER_FIRST]                count_event;
-  logic [COUNTERS-1:COUNTER_FIRST][COUNTER_W-1:0] count_r;
-  logic [COUNTERS-1:COUNTER_FIRST][COUNTER_W-1:0] snapshot_r;
+  logic [COUNTERS-1:COUNTER_FIRST][COUNTER_W-1:0] count_value;
+  logic [COUNTERS-1:COUNTER_FIRST][COUNTER_W-1:0] snapshot_word_r;
 
   assign count_snapshot = write_access & sel_cnt_ctrl & i_apb_pstrb[0] &
       i_apb_pwdata[CNT_CTRL_SNAPSHOT];
@@ -328,31 +336,105 @@ module yf_regs
 
   assign count_event[CNT_TX_UNDERRUNS] = i_tx_underrun;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snapshot_r <= 1'b0;
+      clear_r    <= 1'b0;
+    end else begin
+      snapshot_r <= count_snapshot;
+      clear_r    <= count_clear;
+    end
+  end
+
   // The snapshot takes the count before this cycle's event. A clear restarts
   // from that event, so it is not lost.
   for (genvar n = COUNTER_FIRST; n < COUNTERS; n++) begin : g_counter
-    logic [COUNTER_W-1:0] count_nxt;
+    logic                                     event_r;
+    logic                                     saturated;
+    logic [COUNT_PARTS-1:1]                   upper_full_r;
+    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_r;
+    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_nxt;
+    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_value;
+    logic [COUNT_PARTS-1:0]                   part_full;
+    logic [COUNT_PARTS-1:0]                   part_in;
+    logic [COUNT_PARTS-1:0]                   value_in;
+    logic [COUNT_PARTS-2:0]                   carry_r;
+    logic [COUNT_PARTS-2:0]                   carry_nxt;
 
     always_comb begin
-      count_nxt = count_r[n];
-      if (count_clear) begin
-        count_nxt = COUNTER_W'(count_event[n]);
-      end else if (count_event[n] && !(&count_r[n])) begin
-        count_nxt = count_r[n] + 1'b1;
+      for (int i = 0; i < COUNT_PARTS; i++) begin
+        part_full[i] = &part_r[i];
+      end
+    end
+
+    // The upper parts change only at a carry or a clear, which leaves the
+    // first part nearly empty and no carry pending below a changed part, so
+    // their full flags are taken one cycle late. A pending carry leaves the
+    // part above it at zero, so full parts alone mean the maximum.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        upper_full_r <= '0;
+      end else begin
+        upper_full_r <= part_full[COUNT_PARTS-1:1];
+      end
+    end
+
+    assign saturated = part_full[0] & (&upper_full_r);
+
+    // counting
+    always_comb begin
+      part_in[0] = event_r & ~saturated;
+      for (int i = 1; i < COUNT_PARTS; i++) begin
+        part_in[i] = carry_r[i-1];
+      end
+
+      for (int i = 0; i < COUNT_PARTS; i++) begin
+        part_nxt[i] = part_r[i] + COUNT_PART_W'(part_in[i]);
+      end
+      for (int i = 0; i < COUNT_PARTS - 1; i++) begin
+        carry_nxt[i] = part_in[i] & part_full[i];
+      end
+
+      if (clear_r) begin
+        part_nxt  = COUNTER_W'(event_r);
+        carry_nxt = '0;
+      end
+    end
+
+    // Value with the pending carries added. At most one carry is pending, and
+    // it reaches every part above it that is full.
+    always_comb begin
+      for (int i = 0; i < COUNT_PARTS; i++) begin
+        value_in[i] = 1'b0;
+        for (int j = 0; j < i; j++) begin
+          logic passes;
+          passes = 1'b1;
+          for (int k = j + 1; k < i; k++) begin
+            passes &= upper_full_r[k];
+          end
+          value_in[i] |= carry_r[j] & passes;
+        end
+        part_value[i] = part_r[i] + COUNT_PART_W'(value_in[i]);
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        count_r[n]    <= '0;
-        snapshot_r[n] <= '0;
+        event_r            <= 1'b0;
+        part_r             <= '0;
+        carry_r            <= '0;
+        snapshot_word_r[n] <= '0;
       end else begin
-        count_r[n] <= count_nxt;
-        if (count_snapshot) begin
-          snapshot_r[n] <= count_r[n];
+        event_r <= count_event[n];
+        part_r  <= part_nxt;
+        carry_r <= carry_nxt;
+        if (snapshot_r) begin
+          snapshot_word_r[n] <= count_value[n];
         end
       end
     end
+
+    assign count_value[n] = part_value;
   end
 
   // ===========================================================================
@@ -374,9 +456,9 @@ module yf_regs
         | ({APB_DATA_W{sel_ext_scale}} & ext_scale_word);
 
     for (int n = COUNTER_FIRST; n < COUNTERS; n++) begin
-      read_word |= {APB_DATA_W{sel_count_lo[n]}} & snapshot_r[n][APB_DATA_W-1:0];
+      read_word |= {APB_DATA_W{sel_count_lo[n]}} & snapshot_word_r[n][APB_DATA_W-1:0];
       read_word |= {APB_DATA_W{sel_count_hi[n]}}
-          & APB_DATA_W'(snapshot_r[n][APB_DATA_W+:COUNTER_HI_W]);
+          & APB_DATA_W'(snapshot_word_r[n][APB_DATA_W+:COUNTER_HI_W]);
     end
   end
 
@@ -436,21 +518,46 @@ module yf_regs
       ((int_status_r | int_enable_r) & ~INT_IMPLEMENTED) == '0)
   else $error("yf_regs: cause without a source is set");
 
+  if (COUNTER_W % COUNT_PARTS != 0 || COUNT_PART_W < 3) begin : g_count_parts
+    $error("yf_regs: counter parts do not split the counter evenly");
+  end
+
   for (genvar n = COUNTER_FIRST; n < COUNTERS; n++) begin : g_count_check
     logic [COUNTER_W-1:0] count_prev;
 
     always_ff @(posedge i_clk) begin
-      count_prev <= count_r[n];
+      count_prev <= count_value[n];
     end
 
     a_count_monotonic :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !count_clear |=> count_r[n] >= count_prev && count_r[n] - count_prev <= 1)
+        !clear_r |=> count_value[n] >= count_prev && count_value[n] - count_prev <= 1)
     else $error("yf_regs: counter %0d decreased or skipped without a clear", n);
 
     a_count_after_clear :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_clear |=> count_r[n] <= 1)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |=> count_value[n] <= 1)
     else $error("yf_regs: counter %0d not cleared", n);
+
+    a_count_saturates :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !clear_r && &count_value[n] |=> &count_value[n])
+    else $error("yf_regs: counter %0d left its maximum without a clear", n);
+
+    a_saturation :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_counter[n].saturated == &count_value[n])
+    else $error("yf_regs: counter %0d saturation flag wrong", n);
+
+    a_one_carry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(g_counter[n].carry_r))
+    else $error("yf_regs: counter %0d has two carries pending", n);
+
+    for (genvar i = 0; i < COUNT_PARTS - 1; i++) begin : g_part
+      a_carry_part_zero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          g_counter[n].carry_r[i] |-> g_counter[n].part_r[i] == '0)
+      else $error("yf_regs: counter %0d has a carry pending above a nonzero part", n);
+    end
   end
 `endif
 
