@@ -44,6 +44,9 @@ module yf_ingress
   localparam logic [BEAT_INDEX_W-1:0] LAST_BEAT = BEAT_INDEX_W'(BRD_FRAME_HOST_BEATS - 1);
   localparam logic [GROUP_INDEX_W-1:0] LAST_GROUP = GROUP_INDEX_W'(BRD_GROUPS_PER_FRAME - 1);
 
+  localparam int unsigned EMPTY_COPIES = 8;
+  localparam int unsigned EMPTY_SPAN = BEAT_W / EMPTY_COPIES;
+
   localparam logic [FILL_W-1:0] FILL_GROUP = FILL_W'(GROUP_STEPS);
   localparam logic [FILL_W-1:0] FILL_GAIN = FILL_W'(BEAT_STEPS - GROUP_STEPS);
 
@@ -126,10 +129,11 @@ module yf_ingress
   beat_t               push_beat;
   beat_t               head_beat;
   logic                zero_take;
+  logic                zero_key;
   beat_t               key_r            [2];
 
   assign push      = i_tx_tvalid && tready_r;
-  assign push_beat = i_tx_tdata ^ (zero_take ? key_r[1] : key_r[0]);
+  assign push_beat = i_tx_tdata ^ (zero_key ? key_r[1] : key_r[0]);
 
   yf_fifo #(
       .WIDTH(BEAT_W),
@@ -174,8 +178,11 @@ module yf_ingress
   beat_t                    key_ahead       [2];
   logic  [BEAT_INDEX_W-1:0] state_index_r;
   logic  [BEAT_INDEX_W-1:0] state_index_nxt;
+  logic  [BEAT_INDEX_W-1:0] index_step1;
+  logic  [BEAT_INDEX_W-1:0] index_step2;
+  logic                     restart_r;
 
-  assign advance = 2'(push) + 2'(zero_take);
+  assign advance = 2'(push) + 2'(zero_key);
 
   assign key_ahead[0] = scrambler_key(state_r[0]);
   assign key_ahead[1] = scrambler_key(state_r[1]);
@@ -185,11 +192,19 @@ module yf_ingress
     state_step1 = scrambler_jump(state_r[1], 1);
     state_step2 = scrambler_jump(state_r[1], 2);
 
+    // Both steps are formed from the register alone, ahead of the late
+    // choice between them.
+    index_step1 = state_index_r + 1'b1;
+    index_step2 = {state_index_r[BEAT_INDEX_W-1:1] + 1'b1, state_index_r[0]};
+
     if (state_index_r == LAST_BEAT) begin
       state_step1 = SCRAMBLER_SEED;
       state_step2 = STATE_BEAT1;
+      index_step1 = '0;
+      index_step2 = BEAT_INDEX_W'(1);
     end else if (state_index_r == LAST_BEAT - 1'b1) begin
       state_step2 = SCRAMBLER_SEED;
+      index_step2 = '0;
     end
   end
 
@@ -204,20 +219,14 @@ module yf_ingress
         key_nxt[1]      = key_ahead[0];
         state_nxt[0]    = state_r[1];
         state_nxt[1]    = state_step1;
-        state_index_nxt = (state_index_r == LAST_BEAT) ? '0 : state_index_r + 1'b1;
+        state_index_nxt = index_step1;
       end
       2'd2: begin
         key_nxt[0]   = key_ahead[0];
         key_nxt[1]   = key_ahead[1];
         state_nxt[0] = state_step1;
-        state_nxt[1] = state_step2;
-        if (state_index_r == LAST_BEAT) begin
-          state_index_nxt = BEAT_INDEX_W'(1);
-        end else if (state_index_r == LAST_BEAT - 1'b1) begin
-          state_index_nxt = '0;
-        end else begin
-          state_index_nxt = state_index_r + BEAT_INDEX_W'(2);
-        end
+        state_nxt[1]    = state_step2;
+        state_index_nxt = index_step2;
       end
       default: ;
     endcase
@@ -225,15 +234,33 @@ module yf_ingress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      key_r[0]      <= KEY_BEAT0;
-      key_r[1]      <= KEY_BEAT1;
-      state_r[0]    <= STATE_BEAT2;
-      state_r[1]    <= STATE_BEAT3;
       state_index_r <= START_STATE_INDEX;
     end else begin
-      key_r         <= key_nxt;
-      state_r       <= state_nxt;
       state_index_r <= state_index_nxt;
+    end
+  end
+
+  // The keys and states are loaded one cycle after a reset or a stop, which
+  // keeps the reset off their wide fan-out. They are not used before then,
+  // because neither a transfer nor a zero beat can take a position in the
+  // first cycle after a stop.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      restart_r <= 1'b1;
+    end else begin
+      restart_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (restart_r) begin
+      key_r[0]   <= KEY_BEAT0;
+      key_r[1]   <= KEY_BEAT1;
+      state_r[0] <= STATE_BEAT2;
+      state_r[1] <= STATE_BEAT3;
+    end else begin
+      key_r   <= key_nxt;
+      state_r <= state_nxt;
     end
   end
 
@@ -242,22 +269,42 @@ module yf_ingress
   // ===========================================================================
   // A group is formed whenever the output register is free. It takes a beat
   // when fewer than 444 bits are left, and a zero beat when none is waiting.
-  logic                                   group_valid_r;
-  logic                                   form;
-  logic                                   need_beat;
-  logic                                   take;
-  logic  [   FILL_W-1:0]                  fill_r;
-  beat_t                                  taken_beat;
-  logic  [BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_beat;
+  logic                                      group_valid_r;
+  logic                                      form;
+  logic                                      need_beat;
+  logic                                      take;
+  logic  [      FILL_W-1:0]                  fill_r;
+  logic  [EMPTY_COPIES-1:0]                  empty_r;
+  beat_t                                     taken_beat;
+  logic  [   BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_beat;
 
-  assign form       = running && (!group_valid_r || i_group_ready);
-  assign need_beat  = (fill_r < FILL_GROUP);
-  assign take       = form && need_beat;
-  assign zero_take  = take && buffer_empty;
-  assign pop        = take && !buffer_empty;
+  assign form      = running && (!group_valid_r || i_group_ready);
+  assign need_beat = (fill_r < FILL_GROUP);
+  assign take      = form && need_beat;
+  assign zero_take = take && buffer_empty;
 
-  // a scrambled zero beat is its key
-  assign taken_beat = buffer_empty ? key_r[0] : head_beat;
+  // The wide key choices leave the run input out. A position taken while
+  // stopped does no harm, because the buffer is cleared and the keys are
+  // reloaded before the next transfer.
+  assign zero_key  = started && (!group_valid_r || i_group_ready) && need_beat && buffer_empty;
+  assign pop       = take && !buffer_empty;
+
+  // A scrambled zero beat is its key. The choice is made with copies of the
+  // empty flag, each for one span of the beat, to keep the load of the flag
+  // off the gearbox path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      empty_r <= '1;
+    end else begin
+      empty_r <= {EMPTY_COPIES{buffer_count_nxt == '0}};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < BEAT_W; k++) begin
+      taken_beat[k] = empty_r[k/EMPTY_SPAN] ? key_r[0][k] : head_beat[k];
+    end
+  end
 
   // lane split
   always_comb begin
@@ -491,6 +538,18 @@ module yf_ingress
       i_run |-> check_free_position == ((check_position_sum >= POSITION_WRAP) ?
       BEAT_INDEX_W'(check_position_sum - POSITION_WRAP) : BEAT_INDEX_W'(check_position_sum)))
   else $error("yf_ingress: scrambler position does not follow the buffered beats");
+
+  a_empty_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) empty_r == {EMPTY_COPIES{buffer_empty}})
+  else $error("yf_ingress: copies of the buffer empty flag disagree with the buffer");
+
+  a_zero_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_run |-> zero_key == zero_take)
+  else $error("yf_ingress: zero beat choice of the keys differs while running");
+
+  a_no_take_on_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> advance == '0)
+  else $error("yf_ingress: beat position taken while the keys are reloaded");
 
   a_underrun_after_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_underrun |-> $past(check_host_r))
