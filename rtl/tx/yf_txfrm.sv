@@ -76,6 +76,7 @@ module yf_txfrm
   logic [       SLOT_W-1:0] write_slot_nxt;
   logic [    POINTER_W-1:0] read_pointer_r;
   logic [    POINTER_W-1:0] read_pointer_nxt;
+  logic [    POINTER_W-1:0] read_pointer_step;
   logic [ BEAT_COUNT_W-1:0] beat_r;
   logic [ BEAT_COUNT_W-1:0] beat_nxt;
   logic                     first_beat_r;
@@ -86,6 +87,7 @@ module yf_txfrm
   logic [GROUP_COUNT_W-1:0] group_nxt;
 
   assign accept = ready_r && i_coded_valid;
+  assign read_pointer_step = read_pointer_r + POINTER_W'(consume);
 
   always_comb begin
     consume = '0;
@@ -135,7 +137,7 @@ module yf_txfrm
       end
 
       if (emit_r) begin
-        read_pointer_nxt = read_pointer_r + POINTER_W'(consume);
+        read_pointer_nxt = read_pointer_step;
         beat_nxt         = last_beat_r ? '0 : beat_r + 1'b1;
         first_beat_nxt   = last_beat_r;
         last_beat_nxt    = (beat_r == LAST_BEAT - 1'b1);
@@ -174,20 +176,24 @@ module yf_txfrm
   // ===========================================================================
   logic [BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_bits;
 
+  // The lanes follow the read pointer without the stop, which keeps the run
+  // input off their pointer copies. After a stop their copies are wrong for
+  // one cycle, in which nothing is emitted.
+
   for (genvar lane = 0; lane < BRD_LANES; lane++) begin : g_lane
     yf_txfrm_lane #(
         .SLOTS (SLOTS),
         .UNIT_W(UNIT_W),
         .READ_W(LANE_BEAT_W)
     ) u_lane (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_write      (accept && i_run),
-        .i_write_slot (write_slot_r),
-        .i_write_data (i_coded[lane]),
-        .i_read_slot  (read_pointer_r[POINTER_W-1:OFFSET_W]),
-        .i_read_offset(read_pointer_r[OFFSET_W-1:0]),
-        .o_read_data  (lane_bits[lane])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_write          (accept && i_run),
+        .i_write_slot     (write_slot_r),
+        .i_write_data     (i_coded[lane]),
+        .i_read_slot_nxt  (read_pointer_step[POINTER_W-1:OFFSET_W]),
+        .i_read_offset_nxt(read_pointer_step[OFFSET_W-1:0]),
+        .o_read_data      (lane_bits[lane])
     );
   end
 
@@ -336,6 +342,20 @@ module yf_txfrm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_run && emit_r && first_beat_r |-> read_pointer_r[OFFSET_W-1:0] == '0)
   else $error("yf_txfrm: frame does not start on a group boundary");
+
+  // lane copies of the read pointer
+  for (genvar lane = 0; lane < BRD_LANES; lane++) begin : g_lane_check
+    localparam int unsigned FINE_W = OFFSET_W / 2;
+
+    a_lane_pointer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        emit_r |-> g_lane[lane].u_lane.read_select_r[0] ==
+        SLOTS'(1) << read_pointer_r[POINTER_W-1:OFFSET_W]
+        && g_lane[lane].u_lane.coarse_select_r[0] ==
+        (2 ** (OFFSET_W - FINE_W))'(1) << read_pointer_r[OFFSET_W-1:FINE_W]
+        && g_lane[lane].u_lane.fine_select_r[0] == (2 ** FINE_W)'(1) << read_pointer_r[FINE_W-1:0])
+    else $error("yf_txfrm: lane %0d read pointer differs from the framer", lane);
+  end
 
   // line output
   a_line_continuous :

@@ -16,12 +16,20 @@ module yf_txfrm_lane
     input  logic                         i_write,
     input  logic [           SLOT_W-1:0] i_write_slot,
     input  logic [BRD_GROUP_CODED_W-1:0] i_write_data,
-    input  logic [           SLOT_W-1:0] i_read_slot,
-    input  logic [         OFFSET_W-1:0] i_read_offset,
+    input  logic [           SLOT_W-1:0] i_read_slot_nxt,
+    input  logic [         OFFSET_W-1:0] i_read_offset_nxt,
     output logic [           READ_W-1:0] o_read_data
 );
 
   localparam int unsigned GROUP_W = BRD_GROUP_CODED_W;
+  localparam int unsigned WINDOW_W = 2 * GROUP_W;
+  localparam int unsigned COPIES = 4;
+  localparam int unsigned COPY_W = WINDOW_W / COPIES;
+  localparam int unsigned FINE_W = OFFSET_W / 2;
+  localparam int unsigned COARSE_W = OFFSET_W - FINE_W;
+  localparam int unsigned FINE_STEPS = 2 ** FINE_W;
+  localparam int unsigned COARSE_STEPS = 2 ** COARSE_W;
+  localparam int unsigned COARSE_UNIT_W = UNIT_W * FINE_STEPS;
 
   // ===========================================================================
   // Ring
@@ -35,21 +43,68 @@ module yf_txfrm_lane
   end
 
   // ===========================================================================
+  // Read pointer
+  // ===========================================================================
+  // The read pointer is kept here in copies, each with the slot and the two
+  // digits of the offset one-hot, and every copy selects and shifts one span
+  // of the window. The pointer reaches every bit of the window, which is too
+  // large a load for one register.
+  logic [  COPIES-1:0][       SLOTS-1:0] read_select_r;
+  logic [  COPIES-1:0][COARSE_STEPS-1:0] coarse_select_r;
+  logic [  COPIES-1:0][  FINE_STEPS-1:0] fine_select_r;
+  logic [  FINE_W-1:0]                   fine_offset;
+  logic [COARSE_W-1:0]                   coarse_offset;
+
+  assign {coarse_offset, fine_offset} = i_read_offset_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_select_r   <= {COPIES{SLOTS'(1)}};
+      coarse_select_r <= {COPIES{COARSE_STEPS'(1)}};
+      fine_select_r   <= {COPIES{FINE_STEPS'(1)}};
+    end else begin
+      read_select_r   <= {COPIES{SLOTS'(1) << i_read_slot_nxt}};
+      coarse_select_r <= {COPIES{COARSE_STEPS'(1) << coarse_offset}};
+      fine_select_r   <= {COPIES{FINE_STEPS'(1) << fine_offset}};
+    end
+  end
+
+  // ===========================================================================
   // Beat window
   // ===========================================================================
-  logic [SLOT_W-1:0] next_slot;
-  logic [2*GROUP_W-1:0] window;
-  logic [2*GROUP_W-1:0] shifted;
+  logic [WINDOW_W-1:0] window;
+  logic [WINDOW_W-1:0] coarse;
+  logic [WINDOW_W-1:0] shifted;
 
-  assign next_slot = (i_read_slot == SLOT_W'(SLOTS - 1)) ? '0 : i_read_slot + 1'b1;
-  assign window    = {ring_r[next_slot], ring_r[i_read_slot]};
+  // the selected slot and the one after it
+  always_comb begin
+    window = '0;
+    for (int b = 0; b < WINDOW_W; b++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        window[b] |= read_select_r[b/COPY_W][slot] & ring_r[(slot+b/GROUP_W)%SLOTS][b%GROUP_W];
+      end
+    end
+  end
+
+  // coarse shift first, which leaves the fewest bits to shift
+  always_comb begin
+    coarse = '0;
+    for (int b = 0; b < WINDOW_W; b++) begin
+      for (int step = 0; step < COARSE_STEPS; step++) begin
+        if (b + step * COARSE_UNIT_W < WINDOW_W) begin
+          coarse[b] |= coarse_select_r[b/COPY_W][step] & window[b+step*COARSE_UNIT_W];
+        end
+      end
+    end
+  end
 
   always_comb begin
-    shifted = window;
-
-    for (int k = 0; k < OFFSET_W; k++) begin
-      if (i_read_offset[k]) begin
-        shifted = shifted >> (UNIT_W << k);
+    shifted = '0;
+    for (int b = 0; b < WINDOW_W; b++) begin
+      for (int step = 0; step < FINE_STEPS; step++) begin
+        if (b + step * UNIT_W < WINDOW_W) begin
+          shifted[b] |= fine_select_r[b/COPY_W][step] & coarse[b+step*UNIT_W];
+        end
       end
     end
   end
@@ -78,9 +133,22 @@ module yf_txfrm_lane
 
   a_read_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_read_slot, i_read_offset}
+      {i_read_slot_nxt, i_read_offset_nxt}
   ))
   else $error("yf_txfrm_lane: unknown read pointer");
+
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    a_read_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
+        read_select_r[copy]
+    ) && $onehot(
+        coarse_select_r[copy]
+    ) && $onehot(
+        fine_select_r[copy]
+    ) && read_select_r[copy] == read_select_r[0] && coarse_select_r[copy] == coarse_select_r[0] &&
+        fine_select_r[copy] == fine_select_r[0])
+    else $error("yf_txfrm_lane: read pointer copies disagree or are not one-hot");
+  end
 `endif
 
 endmodule
