@@ -23,20 +23,23 @@ module yf_brd_enc
   // ===========================================================================
   // Input stage
   // ===========================================================================
-  logic                          info_valid_r;
-  logic                          info_valid_nxt;
-  brd_info_group_t               info_r;
-  logic                          info_first_r;
-  logic            [GROUP_W-1:0] group_r;
-  logic                          info_take;
-  logic                          advance;
-  logic                          spare_valid_r;
+  logic                            info_valid_r;
+  logic                            info_valid_nxt;
+  brd_info_group_t                 info_r;
+  logic                            info_first_r;
+  logic            [  GROUP_W-1:0] group_r;
+  logic                            info_take;
+  logic                            advance;
+  logic                            spare_valid_r;
+  logic            [BRD_LANES-1:0] lane_spare_r;
+  logic            [BRD_LANES-1:0] lane_advance;
 
   // The input stage moves on whenever the spare register is free, so ready
   // depends on registers only.
   assign o_info_ready = i_run && (!info_valid_r || !spare_valid_r);
   assign info_take    = i_info_valid && o_info_ready;
   assign advance      = info_valid_r && !spare_valid_r;
+  assign lane_advance = {BRD_LANES{info_valid_r}} & ~lane_spare_r;
 
   always_comb begin
     info_valid_nxt = info_valid_r;
@@ -81,7 +84,7 @@ module yf_brd_enc
         .i_clear  (!i_run),
         .i_info   (info_r[lane]),
         .i_group  (group_r),
-        .i_advance(advance),
+        .i_advance(lane_advance[lane]),
         .o_coded  (coded[lane])
     );
   end
@@ -90,7 +93,9 @@ module yf_brd_enc
   // Output stage and spare
   // ===========================================================================
   // The spare catches the group that advances while the output is held, and
-  // its valid closes the input stage one cycle later.
+  // its valid closes the input stage one cycle later. Every lane has its own
+  // copy of the spare valid, because the advance it gives reaches every
+  // accumulator bit of the lane.
   logic             out_valid_r;
   logic             out_free;
   logic             out_load;
@@ -106,12 +111,15 @@ module yf_brd_enc
     if (!i_rst_n || !i_run) begin
       out_valid_r   <= 1'b0;
       spare_valid_r <= 1'b0;
+      lane_spare_r  <= '0;
     end else begin
       if (out_free) begin
         out_valid_r   <= spare_valid_r || advance;
         spare_valid_r <= 1'b0;
+        lane_spare_r  <= '0;
       end else if (advance) begin
         spare_valid_r <= 1'b1;
+        lane_spare_r  <= '1;
       end
     end
   end
@@ -211,6 +219,11 @@ module yf_brd_enc
   a_spare_behind_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> out_valid_r)
   else $error("yf_brd_enc: spare holds a group ahead of the output");
+
+  a_lane_spare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_spare_r == {BRD_LANES{spare_valid_r}})
+  else $error("yf_brd_enc: lane copies of the spare valid disagree");
 
   a_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
