@@ -28,7 +28,9 @@ current release does not implement.
 -------------
 
 The ports of ``yf_top`` are given in the following table. Every output is
-driven from a register unless the table says otherwise.
+driven from a register unless the table says otherwise. ``o_apb_pready`` and
+``o_tx_tready`` are registers gated with ``i_rst_n``, so they are low in every
+cycle in which the reset is applied.
 
 ==========================  =====  =========  ===========================================
 Port                        Dir    Width      Function

@@ -84,7 +84,7 @@ module yf_regs
     end
   end
 
-  assign access       = i_apb_psel & i_apb_penable & pready_r;
+  assign access       = i_apb_psel & i_apb_penable & o_apb_pready;
   assign write_access = access & i_apb_pwrite;
 
   always_comb begin
@@ -463,7 +463,8 @@ module yf_regs
   end
 
   assign o_apb_prdata  = (i_apb_psel && !i_apb_pwrite) ? read_word : '0;
-  assign o_apb_pready  = pready_r;
+  // Gated with the reset so that no access completes in the first reset cycle
+  assign o_apb_pready  = pready_r & i_rst_n;
   assign o_apb_pslverr = access & ~mapped;
 
   logic prot_unused;

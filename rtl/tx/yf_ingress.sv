@@ -161,7 +161,8 @@ module yf_ingress
     end
   end
 
-  assign o_tx_tready = tready_r;
+  // Gated with the reset so that no beat is taken in the first reset cycle
+  assign o_tx_tready = tready_r & i_rst_n;
 
   // ===========================================================================
   // Scrambler keys
