@@ -338,28 +338,41 @@ schedule together keep it below one frame.
 The registers are given in the following table. Offsets are byte addresses on
 ``i_apb_paddr``. Every register is 32 bits wide, and unused bits read as 0.
 
-=======  ==============  ======  ============  ===================================
-Offset   Name            Access  Reset         Function
-=======  ==============  ======  ============  ===================================
-0x000    ``ID``          RO      0x59464543    block identifier
-0x004    ``VERSION``     RO      0x00000100    register map version
-0x008    ``CTRL``        RW      0x00000000    mode, enables, soft resets, loopback
-0x00C    ``STATUS``      RO      0x00000000    run state
-0x010    ``INT_STATUS``  W1C     0x00000000    sticky interrupt causes
-0x014    ``INT_ENABLE``  RW      0x00000000    interrupt cause enables
-0x020    ``ALIGN``       RW      0x000C0302    alignment hysteresis and tolerance
-0x024    ``PILOT_CHECK`` RW      0x00800010    pilot check window and threshold
-0x028    ``LOS_TIMEOUT`` RW      0x00000100    cycles without line valid for LOS
-0x030    ``EXT_SCALE``   RW      0x000C0A08    extrinsic scale of each soft stage
-0x060    ``CNT_CTRL``    RW      0x00000000    counter snapshot
-0x0B8    ``CNT_TX_UNDERRUNS_LO``  RO  0x00000000  TX underruns, bits 31:0
-0x0BC    ``CNT_TX_UNDERRUNS_HI``  RO  0x00000000  TX underruns, bits 47:32
-=======  ==============  ======  ============  ===================================
+=======  ===========================  ======  ============  ====================================
+Offset   Name                         Access  Reset         Function
+=======  ===========================  ======  ============  ====================================
+0x000    ``ID``                       RO      0x59464543    block identifier
+0x004    ``VERSION``                  RO      0x00000100    register map version
+0x008    ``CTRL``                     RW      0x00000000    mode, enables, soft resets, loopback
+0x00C    ``STATUS``                   RO      0x00000000    run and lock state
+0x010    ``INT_STATUS``               W1C     0x00000000    sticky interrupt causes
+0x014    ``INT_ENABLE``               RW      0x00000000    interrupt cause enables
+0x020    ``ALIGN``                    RW      0x000C0302    alignment hysteresis and tolerance
+0x024    ``PILOT_CHECK``              RW      0x00800010    pilot check window and threshold
+0x028    ``LOS_TIMEOUT``              RW      0x00000100    cycles without line valid for LOS
+0x030    ``EXT_SCALE``                RW      0x000C0A08    extrinsic scale of each soft stage
+0x060    ``CNT_CTRL``                 RW      0x00000000    counter snapshot and clear
+0x080    ``CNT_CORRECTED_ONES_LO``    RO      0x00000000    counter 0, bits 31:0
+0x084    ``CNT_CORRECTED_ONES_HI``    RO      0x00000000    counter 0, bits 47:32
+0x088    ``CNT_CORRECTED_ZEROS_LO``   RO      0x00000000    counter 1, bits 31:0
+0x08C    ``CNT_CORRECTED_ZEROS_HI``   RO      0x00000000    counter 1, bits 47:32
+0x090    ``CNT_UNCORRECTABLE_LO``     RO      0x00000000    counter 2, bits 31:0
+0x094    ``CNT_UNCORRECTABLE_HI``     RO      0x00000000    counter 2, bits 47:32
+0x098    ``CNT_FAILED_BEATS_LO``      RO      0x00000000    counter 3, bits 31:0
+0x09C    ``CNT_FAILED_BEATS_HI``      RO      0x00000000    counter 3, bits 47:32
+0x0A0    ``CNT_RX_FRAMES_LO``         RO      0x00000000    counter 4, bits 31:0
+0x0A4    ``CNT_RX_FRAMES_HI``         RO      0x00000000    counter 4, bits 47:32
+0x0A8    ``CNT_LOCK_LOSSES_LO``       RO      0x00000000    counter 5, bits 31:0
+0x0AC    ``CNT_LOCK_LOSSES_HI``       RO      0x00000000    counter 5, bits 47:32
+0x0B0    ``CNT_FIFO_DROPS_LO``        RO      0x00000000    counter 6, bits 31:0
+0x0B4    ``CNT_FIFO_DROPS_HI``        RO      0x00000000    counter 6, bits 47:32
+0x0B8    ``CNT_TX_UNDERRUNS_LO``      RO      0x00000000    counter 7, bits 31:0
+0x0BC    ``CNT_TX_UNDERRUNS_HI``      RO      0x00000000    counter 7, bits 47:32
+=======  ===========================  ======  ============  ====================================
 
-Counters sit in pairs from offset 0x080, counter ``n`` at ``0x080 + 8*n``
-(low word) and ``0x084 + 8*n`` (high word, bits 15:0). Counter 7 is
-``CNT_TX_UNDERRUNS``. Counters 0 to 6 belong to the receive direction and
-are not mapped in this release.
+Counter ``n`` has its low word at ``0x080 + 8*n`` and its high word, which
+holds bits 47:32 in bits 15:0, at ``0x084 + 8*n``. Section 7.6 describes the
+counters.
 
 7.2 CTRL
 --------
@@ -387,6 +400,7 @@ Bits   Field           Function
 =====  ==============  ==========================================
 0      ``TX_ACTIVE``   ``o_line_tx_valid`` is high
 1      ``TX_MODE``     mode of the code on the line
+4      ``RX_LOCKED``   the receiver is locked (section 9.2)
 =====  ==============  ==========================================
 
 7.4 Interrupts
@@ -398,16 +412,20 @@ it. An event in the same cycle as a write of 1 to its bit leaves the bit set.
 ``o_irq`` is a register that is high in exactly the cycles in which
 ``INT_STATUS`` and ``INT_ENABLE`` have a common bit set.
 
-=====  ==================  ==========================================
+=====  ==================  ========================================================
 Bit    Cause               Event
-=====  ==================  ==========================================
+=====  ==================  ========================================================
 0      ``TX_UNDERRUN``     a counted underrun (section 6.1)
-=====  ==================  ==========================================
+1      ``RX_LOCK``         the receiver locks (section 9.2)
+2      ``RX_LOCK_LOSS``    the receiver loses lock, by FAW misses or by LOS
+3      ``RX_LOS``          loss of signal is declared (section 9.3)
+4      ``FIFO_DROP``       a host beat is dropped at the output FIFO (section 9.6)
+5      ``SD``              signal degrade (section 9.8)
+6      ``SF``              signal fail (section 9.8)
+=====  ==================  ========================================================
 
-Bits 1 to 6 are kept for the receive causes (lock, loss of lock, loss of
-signal, FIFO drop, signal degrade and signal fail). In this release they read
-as 0 in both ``INT_STATUS`` and ``INT_ENABLE``, and writes to them are
-ignored.
+The signal degrade and signal fail alarms are not built in this release, so
+bits 5 and 6 read as 0 in both registers and writes to them are ignored.
 
 7.5 Alignment and pilot check
 -----------------------------
@@ -436,15 +454,33 @@ turns the timeout off.
 7.6 Counters
 ------------
 
-Counters are 48 bits wide and saturate at their maximum. Software reads them
-through a snapshot. Writing 1 to ``CNT_CTRL.SNAPSHOT`` (bit 0) copies every
-counter into its snapshot register, and the counter registers of section 7.1
-return the snapshot. Writing 1 to ``CNT_CTRL.SNAPSHOT`` and to
-``CNT_CTRL.CLEAR`` (bit 1) together also clears every counter. An event in the
-cycle of the snapshot is not in the snapshot. With ``CLEAR`` it is counted in
-the cleared counter, so no event is lost. ``CLEAR`` written without
-``SNAPSHOT`` has no effect. Both bits read as 0. Counters are
-cleared by ``i_rst_n`` only, not by the soft resets.
+The block has the eight counters given in the following table. Each is 48
+bits wide and saturates at 2^48-1. The row counts are added once per block
+row pair that leaves the braided decoder, and the other counters count one
+per event.
+
+====  =======================  ==================================================================
+n     Counter                  Count
+====  =======================  ==================================================================
+0     ``CNT_CORRECTED_ONES``   bits decided 1 whose channel LLR is zero or positive (9.5)
+1     ``CNT_CORRECTED_ZEROS``  bits decided 0 whose channel LLR is negative (9.5)
+2     ``CNT_UNCORRECTABLE``    back components that fail the final check of a row (9.5)
+3     ``CNT_FAILED_BEATS``     host beats delivered with ``o_rx_tuser`` high (9.5)
+4     ``CNT_RX_FRAMES``        frame starts of a lock, from the locking one, that keep it (9.2)
+5     ``CNT_LOCK_LOSSES``      losses of lock, by FAW misses or by LOS (9.2, 9.3)
+6     ``CNT_FIFO_DROPS``       host beats dropped at the output FIFO (9.6)
+7     ``CNT_TX_UNDERRUNS``     counted underrun beats (6.1)
+====  =======================  ==================================================================
+
+Software reads the counters through a snapshot. Writing 1 to
+``CNT_CTRL.SNAPSHOT`` (bit 0) copies every counter into its snapshot
+register, and the counter registers of section 7.1 return the snapshot.
+Writing 1 to ``CNT_CTRL.SNAPSHOT`` and to ``CNT_CTRL.CLEAR`` (bit 1) together
+also clears every counter. A count that arrives in the cycle of the snapshot
+is not in the snapshot. With ``CLEAR`` it is the first count of the cleared
+counter, so no count is lost. ``CLEAR`` written without ``SNAPSHOT`` has no
+effect. Both bits read as 0. Counters are cleared by ``i_rst_n`` only, not by
+the soft resets.
 
 8. Resets
 =========
@@ -548,8 +584,14 @@ lies in a failed block row of either lane, when it holds bits of rows
 ``R0`` to ``R0+20``, or when it is the first beat that enters the output FIFO after a
 drop.
 A block row fails when one of its 16 back components has a non-zero syndrome
-or an odd weight on its final decisions, or when a component that holds bits
-of the row as front bits failed in its last hard decode.
+or an odd weight on its final decisions, or when the last hard decode of one
+of its back components, or of a component that holds bits of the row as
+front bits, failed. A failure flags only rows of the current lock, never
+history rows.
+
+``EXT_SCALE`` is written while the receive direction is stopped. A change
+while it runs takes effect at a slot that is not specified, and decoding
+across the change is not compared with the model.
 
 9.6 Host output
 ---------------
@@ -600,7 +642,7 @@ Case                                       Outcome
 Cause event and W1C write in one cycle     cause stays set
 Counter event and snapshot in one cycle    event counted after the snapshot
 Counter event and snapshot with clear      event is the first count after the clear
-Counter at its maximum and an event        counter stays at its maximum
+Counter near its maximum and an event      counter stops at its maximum
 Soft reset write and host transfer         transfer in the same cycle is accepted and
                                            then discarded by the stop
 Two decodes write one bit in one beat      later stage wins (section 9.7)
@@ -609,7 +651,8 @@ Two decodes write one bit in one beat      later stage wins (section 9.7)
 11. Not implemented
 ===================
 
-The release does not yet contain the receive direction, the staircase mode,
-the error injector or the loopback. The corresponding register fields exist,
-are stored and read back, and have no effect. The receive host port drives
-``o_rx_tvalid`` and ``o_rx_tuser`` low.
+The release does not yet contain the staircase mode, the signal degrade and
+signal fail alarms of section 9.8 or the error injector. ``CTRL.MODE`` is
+stored and read back, but a value of 1 selects no staircase code. The ``SD``
+and ``SF`` interrupt causes read as 0, and the alarms have no threshold or
+interval registers.

@@ -67,7 +67,10 @@ the same cycle.
 ====================
 
 ``yf_brd_dec`` drives the signals given in the following table, once per
-slot, in the beat given by the braided window specification (section 9).
+slot. ``o_row_valid`` is high in the cycle after the FIN read in beat 12 of
+slot ``R + 101`` (braided window specification, section 9), whether or not
+that cycle carries a beat. A row whose FIN read took place before a flush is
+still handed over, and the egress discards it.
 
 ======================  ====================  ========================================
 Signal                  Type                  Meaning
