@@ -1,0 +1,222 @@
+#!/usr/bin/env python3
+# =============================================================================
+# yf_ber_window.py : braided BER on the exact window schedule
+# =============================================================================
+
+import argparse
+import math
+import os
+import sys
+import time
+
+# one BLAS thread per worker, set before NumPy loads
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+
+from multiprocessing import Pool  # noqa: E402
+
+import numpy as np  # noqa: E402
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from yf_dec import braid, channel, siso, window  # noqa: E402
+
+TARGET_BER = 1e-4
+LIMIT_DB = 0.2
+STREAMS = 4
+ROWS = 800
+WORKERS = 6
+STEP_DB = 0.1
+MAX_EXTEND = 4
+
+# =============================================================================
+# Modes
+# =============================================================================
+# batches: least and most rounds of one trial per worker; errors: a point
+# stops once it has this many and its least rounds
+MODES = {
+    "quick": dict(points=(13.5, 13.6), batches=(1, 2), errors=200),
+    "full": dict(points=(13.3, 13.4, 13.5, 13.6, 13.7), batches=(2, 8), errors=2000),
+}
+
+# one-slot visibility with every FE column written is the ordered model
+SCHEDULES = {
+    "exact": {},
+    "ordered": dict(soft_visible=1, hard_visible=1, stage3_front_first=0),
+}
+
+
+# =============================================================================
+# One trial
+# =============================================================================
+def trial(esn0_db, engine, scales, seed, schedule):
+    """Counts of one trial; bits and noise follow the seed as in yf_dec.sim."""
+    rng = np.random.default_rng(seed)
+    info = rng.integers(0, 2, size=(STREAMS, 2 * ROWS * braid.B * braid.INFO_COLUMNS),
+                        dtype=np.uint8)
+    lanes = braid.split_lanes(info)
+    coded = braid.encode(lanes)
+
+    # lane 0 carries the sign bit and lane 1 the amplitude bit of a dimension
+    received = channel.transmit(coded[:, 0], coded[:, 1], esn0_db, rng)
+    llr = np.stack(channel.llr(received, esn0_db), axis=1)
+    if engine.fixed:
+        llr = channel.quantise(llr, engine.step)
+
+    final, core = window.decode_lanes(llr.reshape((-1,) + llr.shape[2:]), engine, scales,
+                                      **SCHEDULES[schedule])
+    final = final.reshape(coded.shape)
+
+    # the first rows see known history and the last miss their partners
+    counted = slice(braid.SPAN, ROWS - braid.SPAN)
+    errors = final[:, :, counted, :, :braid.INFO_COLUMNS] != lanes[:, :, counted]
+    return dict(bits=errors.size, errors=int(errors.sum()),
+                lane_errors=errors.sum(axis=(0, 2, 3, 4)).tolist(),
+                rows_in_error=int(errors.any(axis=(3, 4)).sum()),
+                soft_failures=core.stats["soft_failures"],
+                soft_decodes=core.stats["soft_decodes"])
+
+
+def job(arguments):
+    variant, esn0_db, seed, scales, schedule = arguments
+    engine = siso.Engine()
+    if variant == "float":
+        engine = engine.floating()
+    return trial(esn0_db, engine, scales, seed, schedule)
+
+
+def seed_of(esn0_db, batch, worker, workers):
+    return 1_000_000 + int(round(esn0_db * 100)) * 1000 + batch * workers + worker
+
+
+# =============================================================================
+# Sweep
+# =============================================================================
+def measure(pool, variant, esn0_db, mode, scales, schedule, workers):
+    """Rounds at one point; both variants use the same seeds."""
+    total = dict(bits=0, errors=0, lane_errors=[0, 0], rows_in_error=0,
+                 soft_failures=0, soft_decodes=0)
+    least, most = mode["batches"]
+    for batch in range(most):
+        jobs = [(variant, esn0_db, seed_of(esn0_db, batch, worker, workers), scales, schedule)
+                for worker in range(workers)]
+        for counts in pool.map(job, jobs):
+            for key, value in counts.items():
+                if key == "lane_errors":
+                    total[key] = [a + b for a, b in zip(total[key], value)]
+                else:
+                    total[key] += value
+        if batch + 1 >= least and total["errors"] >= mode["errors"]:
+            break
+    return total
+
+
+def crossing(points):
+    """Es/N0 where the BER falls through the target, log-linear interpolation."""
+    ordered = sorted(points.items())
+    for (low_db, low), (high_db, high) in zip(ordered, ordered[1:]):
+        if low["errors"] == 0 or high["errors"] == 0:
+            continue
+        low_ber = low["errors"] / low["bits"]
+        high_ber = high["errors"] / high["bits"]
+        if low_ber >= TARGET_BER > high_ber:
+            fraction = (math.log10(low_ber) - math.log10(TARGET_BER)) / \
+                (math.log10(low_ber) - math.log10(high_ber))
+            return low_db + fraction * (high_db - low_db)
+    return None
+
+
+def sweep(pool, variant, mode, scales, schedule, workers, log):
+    points = {}
+    grid = list(mode["points"])
+    for _ in range(MAX_EXTEND + 1):
+        for esn0_db in grid:
+            if esn0_db in points:
+                continue
+            begin = time.time()
+            point = measure(pool, variant, esn0_db, mode, scales, schedule, workers)
+            points[esn0_db] = point
+            log(f"{variant:6s} {esn0_db:6.2f} dB  bits {point['bits']:>11d}  "
+                f"errors {point['errors']:>8d} (lanes {point['lane_errors'][0]:>7d} "
+                f"{point['lane_errors'][1]:>7d}, rows {point['rows_in_error']:>5d})  "
+                f"BER {point['errors'] / point['bits']:.3e}  "
+                f"soft fails {point['soft_failures'] / point['soft_decodes']:.2e}  "
+                f"{time.time() - begin:6.1f} s")
+
+        # extend the grid until points with errors bracket the target
+        if crossing(points) is not None:
+            break
+        ordered = sorted(points)
+        lowest = points[ordered[0]]
+        highest = points[ordered[-1]]
+        if lowest["errors"] / lowest["bits"] < TARGET_BER:
+            grid = [round(ordered[0] - STEP_DB, 2)]
+        elif highest["errors"] == 0:
+            grid = [round(ordered[-1] - STEP_DB / 2, 2)]
+        elif highest["errors"] / highest["bits"] >= TARGET_BER:
+            grid = [round(ordered[-1] + STEP_DB, 2)]
+        else:
+            break
+    return points, crossing(points)
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def main():
+    parser = argparse.ArgumentParser(description="Braided BER on the window schedule")
+    parser.add_argument("--quick", action="store_true",
+                        help="few bits, checks the 0.2 dB limit only")
+    parser.add_argument("--workers", type=int, default=WORKERS)
+    parser.add_argument("--scales", type=int, nargs=3, default=braid.DEFAULT_SCALES)
+    parser.add_argument("--schedule", choices=sorted(SCHEDULES), default="exact")
+    parser.add_argument("--variants", nargs="+", default=["float", "fixed"],
+                        choices=["float", "fixed"])
+    arguments = parser.parse_args()
+
+    mode_name = "quick" if arguments.quick else "full"
+    mode = MODES[mode_name]
+    scales = tuple(arguments.scales)
+    begin = time.time()
+
+    def log(text):
+        print(text, flush=True)
+
+    engine = siso.Engine()
+    log(f"mode {mode_name}, schedule {arguments.schedule}, scales {scales}, "
+        f"llr step {engine.step} nat, beta {engine.beta}, {STREAMS} lane pairs of {ROWS} "
+        f"block rows per trial, {arguments.workers} workers")
+
+    results = {}
+    with Pool(arguments.workers) as pool:
+        for variant in arguments.variants:
+            results[variant] = sweep(pool, variant, mode, scales, arguments.schedule,
+                                     arguments.workers, log)
+
+    log("")
+    log(f"{'variant':8s} {'Es/N0 at 1e-4':>14s} {'bits':>12s} {'errors':>8s}")
+    status = 0
+    for variant, (points, esn0_db) in results.items():
+        bits = sum(point["bits"] for point in points.values())
+        errors = sum(point["errors"] for point in points.values())
+        text = "not bracketed" if esn0_db is None else f"{esn0_db:.3f} dB"
+        log(f"{variant:8s} {text:>14s} {bits:>12d} {errors:>8d}")
+        if esn0_db is None:
+            status = 1
+
+    if status:
+        log("FAIL: 1e-4 not bracketed")
+    elif len(results) < 2:
+        log("FAIL: the fixed-point loss needs both variants")
+        status = 1
+    else:
+        loss = results["fixed"][1] - results["float"][1]
+        verdict = "PASS" if loss <= LIMIT_DB else "FAIL"
+        log(f"fixed-point loss {loss:+.3f} dB, limit {LIMIT_DB} dB: {verdict}")
+        status = 0 if loss <= LIMIT_DB else 1
+    log(f"run time {time.time() - begin:.0f} s")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
