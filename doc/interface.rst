@@ -536,8 +536,9 @@ tried.
 While unlocked, the first match (the lowest stream position when several
 are found together) becomes a candidate, and the candidate is checked again one frame
 later, at ``q + 1190*1024``. The receiver locks when the candidate has
-matched ``ALIGN.LOCK_COUNT`` times in a row. A miss drops the candidate and
-the search goes on. While locked, the FAW is checked at every expected frame
+matched ``ALIGN.LOCK_COUNT`` times in a row. A miss drops the candidate, and
+the lowest other match found in the same beat, if any, becomes the new
+candidate. While locked, the FAW is checked at every expected frame
 start, and ``ALIGN.LOSS_COUNT`` misses in a row declare loss of lock. The
 search keeps running while locked, and a candidate at another position that
 reaches ``ALIGN.LOCK_COUNT`` matches in a row replaces the locked position
@@ -556,7 +557,9 @@ of section 3.3 (the amplitude bits are 0). The bad LLRs are counted over
 windows of ``PILOT_CHECK.WINDOW`` beats, starting at the lock. When the count
 of a window reaches ``PILOT_CHECK.THRESHOLD``, loss of signal (LOS) is
 declared at once. The first window starts with beat 0 of the frame that
-completed the lock. A ``WINDOW`` or ``THRESHOLD`` of 0 acts as 1. LOS is also declared when ``i_line_rx_valid`` has been low
+completed the lock. A ``WINDOW`` of 0 acts as 256. A ``THRESHOLD`` of 0
+declares LOS on the first locked beat, so the receiver cannot hold a lock,
+and software must not write it. LOS is also declared when ``i_line_rx_valid`` has been low
 for ``LOS_TIMEOUT.CYCLES`` consecutive core clock cycles while locked (with
 ``CTRL.LOOPBACK`` the transmitted beats count as valid). LOS ends the lock
 and is also counted as a loss of lock, and the search starts again.
@@ -568,7 +571,9 @@ A loss of lock, LOS, a stop of the receive direction or a change of
 ``CTRL.MODE`` flushes the receive direction. Every row in the decoder windows
 and every host beat not yet complete is discarded, so no incomplete host beat
 of the old lock leaves afterwards. Host beats already complete are kept in
-the output FIFO and delivered. The next lock starts from an empty decoder.
+the output FIFO and delivered. The next lock starts from an empty decoder. A
+stop or a mode change ends the lock without a loss-of-lock event, and is not
+counted in ``CNT_LOCK_LOSSES``.
 
 9.5 Decoding and fail flags
 ---------------------------
