@@ -19,6 +19,20 @@
 #define YF_REG_LOS_TIMEOUT              0x028u
 #define YF_REG_EXT_SCALE                0x030u
 #define YF_REG_CNT_CTRL                 0x060u
+#define YF_REG_CNT_CORRECTED_ONES_LO    0x080u
+#define YF_REG_CNT_CORRECTED_ONES_HI    0x084u
+#define YF_REG_CNT_CORRECTED_ZEROS_LO   0x088u
+#define YF_REG_CNT_CORRECTED_ZEROS_HI   0x08Cu
+#define YF_REG_CNT_UNCORRECTABLE_LO     0x090u
+#define YF_REG_CNT_UNCORRECTABLE_HI     0x094u
+#define YF_REG_CNT_FAILED_BEATS_LO      0x098u
+#define YF_REG_CNT_FAILED_BEATS_HI      0x09Cu
+#define YF_REG_CNT_RX_FRAMES_LO         0x0A0u
+#define YF_REG_CNT_RX_FRAMES_HI         0x0A4u
+#define YF_REG_CNT_LOCK_LOSSES_LO       0x0A8u
+#define YF_REG_CNT_LOCK_LOSSES_HI       0x0ACu
+#define YF_REG_CNT_FIFO_DROPS_LO        0x0B0u
+#define YF_REG_CNT_FIFO_DROPS_HI        0x0B4u
 #define YF_REG_CNT_TX_UNDERRUNS_LO      0x0B8u
 #define YF_REG_CNT_TX_UNDERRUNS_HI      0x0BCu
 
@@ -36,6 +50,20 @@
 #define YF_LOS_TIMEOUT_RESET            0x00000100u
 #define YF_EXT_SCALE_RESET              0x000C0A08u
 #define YF_CNT_CTRL_RESET               0x00000000u
+#define YF_CNT_CORRECTED_ONES_LO_RESET  0x00000000u
+#define YF_CNT_CORRECTED_ONES_HI_RESET  0x00000000u
+#define YF_CNT_CORRECTED_ZEROS_LO_RESET 0x00000000u
+#define YF_CNT_CORRECTED_ZEROS_HI_RESET 0x00000000u
+#define YF_CNT_UNCORRECTABLE_LO_RESET   0x00000000u
+#define YF_CNT_UNCORRECTABLE_HI_RESET   0x00000000u
+#define YF_CNT_FAILED_BEATS_LO_RESET    0x00000000u
+#define YF_CNT_FAILED_BEATS_HI_RESET    0x00000000u
+#define YF_CNT_RX_FRAMES_LO_RESET       0x00000000u
+#define YF_CNT_RX_FRAMES_HI_RESET       0x00000000u
+#define YF_CNT_LOCK_LOSSES_LO_RESET     0x00000000u
+#define YF_CNT_LOCK_LOSSES_HI_RESET     0x00000000u
+#define YF_CNT_FIFO_DROPS_LO_RESET      0x00000000u
+#define YF_CNT_FIFO_DROPS_HI_RESET      0x00000000u
 #define YF_CNT_TX_UNDERRUNS_LO_RESET    0x00000000u
 #define YF_CNT_TX_UNDERRUNS_HI_RESET    0x00000000u
 
@@ -66,12 +94,29 @@
 #define YF_STATUS_TX_ACTIVE_MASK        0x00000001u
 #define YF_STATUS_TX_MODE_SHIFT         1u
 #define YF_STATUS_TX_MODE_MASK          0x00000002u
+#define YF_STATUS_RX_LOCKED_SHIFT       4u
+#define YF_STATUS_RX_LOCKED_MASK        0x00000010u
 
 /* =============================================================================
  * INT_STATUS and INT_ENABLE
  * ============================================================================= */
 #define YF_INT_TX_UNDERRUN_SHIFT        0u
 #define YF_INT_TX_UNDERRUN_MASK         0x00000001u
+#define YF_INT_RX_LOCK_SHIFT            1u
+#define YF_INT_RX_LOCK_MASK             0x00000002u
+#define YF_INT_RX_LOCK_LOSS_SHIFT       2u
+#define YF_INT_RX_LOCK_LOSS_MASK        0x00000004u
+#define YF_INT_RX_LOS_SHIFT             3u
+#define YF_INT_RX_LOS_MASK              0x00000008u
+#define YF_INT_FIFO_DROP_SHIFT          4u
+#define YF_INT_FIFO_DROP_MASK           0x00000010u
+#define YF_INT_SD_SHIFT                 5u
+#define YF_INT_SD_MASK                  0x00000020u
+#define YF_INT_SF_SHIFT                 6u
+#define YF_INT_SF_MASK                  0x00000040u
+
+/* SD and SF have no source in this release and read as 0 */
+#define YF_INT_IMPLEMENTED_MASK         0x0000001Fu
 
 /* =============================================================================
  * ALIGN
@@ -114,6 +159,21 @@
 #define YF_CNT_CTRL_SNAPSHOT_MASK       0x00000001u
 #define YF_CNT_CTRL_CLEAR_SHIFT         1u
 #define YF_CNT_CTRL_CLEAR_MASK          0x00000002u
+
+/* counter n has its low word at YF_REG_CNT_BASE + 8 * n */
+#define YF_REG_CNT_BASE                 0x080u
+#define YF_REG_CNT_STRIDE               8u
+#define YF_CNT_CORRECTED_ONES           0u
+#define YF_CNT_CORRECTED_ZEROS          1u
+#define YF_CNT_UNCORRECTABLE            2u
+#define YF_CNT_FAILED_BEATS             3u
+#define YF_CNT_RX_FRAMES                4u
+#define YF_CNT_LOCK_LOSSES              5u
+#define YF_CNT_FIFO_DROPS               6u
+#define YF_CNT_TX_UNDERRUNS             7u
+#define YF_CNT_COUNT                    8u
+#define YF_REG_CNT_LO(n)                (YF_REG_CNT_BASE + YF_REG_CNT_STRIDE * (n))
+#define YF_REG_CNT_HI(n)                (YF_REG_CNT_BASE + YF_REG_CNT_STRIDE * (n) + 4u)
 
 /* high word of a counter holds bits 47:32 */
 #define YF_CNT_LO_SHIFT                 0u

@@ -433,12 +433,26 @@ module tb_top;
         '{"CTRL", REG_CTRL, 32'h0, 32'h0000_1331},
         '{"STATUS", REG_STATUS, 32'h0, 32'h0},
         '{"INT_STATUS", REG_INT_STATUS, 32'h0, 32'h0},
-        '{"INT_ENABLE", REG_INT_ENABLE, 32'h0, 32'h0000_0001},
+        '{"INT_ENABLE", REG_INT_ENABLE, 32'h0, 32'h0000_001F},
         '{"ALIGN", REG_ALIGN, 32'h000C_0302, 32'h007F_0F0F},
         '{"PILOT_CHECK", REG_PILOT_CHECK, 32'h0080_0010, 32'h0FFF_00FF},
         '{"LOS_TIMEOUT", REG_LOS_TIMEOUT, 32'h0000_0100, 32'h0000_FFFF},
         '{"EXT_SCALE", REG_EXT_SCALE, 32'h000C_0A08, 32'h001F_1F1F},
         '{"CNT_CTRL", REG_CNT_CTRL, 32'h0, 32'h0},
+        '{"CNT_CORRECTED_ONES_LO", REG_CNT_BASE + 12'h000, 32'h0, 32'h0},
+        '{"CNT_CORRECTED_ONES_HI", REG_CNT_BASE + 12'h004, 32'h0, 32'h0},
+        '{"CNT_CORRECTED_ZEROS_LO", REG_CNT_BASE + 12'h008, 32'h0, 32'h0},
+        '{"CNT_CORRECTED_ZEROS_HI", REG_CNT_BASE + 12'h00C, 32'h0, 32'h0},
+        '{"CNT_UNCORRECTABLE_LO", REG_CNT_BASE + 12'h010, 32'h0, 32'h0},
+        '{"CNT_UNCORRECTABLE_HI", REG_CNT_BASE + 12'h014, 32'h0, 32'h0},
+        '{"CNT_FAILED_BEATS_LO", REG_CNT_BASE + 12'h018, 32'h0, 32'h0},
+        '{"CNT_FAILED_BEATS_HI", REG_CNT_BASE + 12'h01C, 32'h0, 32'h0},
+        '{"CNT_RX_FRAMES_LO", REG_CNT_BASE + 12'h020, 32'h0, 32'h0},
+        '{"CNT_RX_FRAMES_HI", REG_CNT_BASE + 12'h024, 32'h0, 32'h0},
+        '{"CNT_LOCK_LOSSES_LO", REG_CNT_BASE + 12'h028, 32'h0, 32'h0},
+        '{"CNT_LOCK_LOSSES_HI", REG_CNT_BASE + 12'h02C, 32'h0, 32'h0},
+        '{"CNT_FIFO_DROPS_LO", REG_CNT_BASE + 12'h030, 32'h0, 32'h0},
+        '{"CNT_FIFO_DROPS_HI", REG_CNT_BASE + 12'h034, 32'h0, 32'h0},
         '{"CNT_TX_UNDERRUNS_LO", ADDR_UNDERRUNS_LO, 32'h0, 32'h0},
         '{"CNT_TX_UNDERRUNS_HI", ADDR_UNDERRUNS_HI, 32'h0, 32'h0}
     };
@@ -515,11 +529,6 @@ module tb_top;
         12'h05C,
         12'h064,
         12'h07C,
-        12'h080,
-        12'h084,
-        12'h0A8,
-        12'h0B0,
-        12'h0B4,
         12'h0C0,
         12'h0C4,
         12'h100,
@@ -607,7 +616,7 @@ module tb_top;
     u_apb.write(REG_INT_ENABLE, 32'hFFFF_FFFF);
     @(posedge clk);
     check(irq === 1'b1, "o_irq low in the cycle after INT_ENABLE was set");
-    reg_expect("INT_ENABLE only keeps implemented causes", REG_INT_ENABLE, INT_UNDERRUN);
+    reg_expect("INT_ENABLE only keeps implemented causes", REG_INT_ENABLE, 32'h0000_001F);
     u_apb.write(REG_INT_STATUS, INT_UNDERRUN, 4'hE);
     @(posedge clk);
     check(irq === 1'b1, "W1C with byte 0 not strobed cleared the cause");

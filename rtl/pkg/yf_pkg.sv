@@ -168,6 +168,7 @@ package yf_pkg;
   // STATUS fields
   localparam int unsigned STATUS_TX_ACTIVE = 0;
   localparam int unsigned STATUS_TX_MODE   = 1;
+  localparam int unsigned STATUS_RX_LOCKED = 4;
 
   // interrupt causes
   localparam int unsigned INT_CAUSES      = 7;
@@ -180,7 +181,7 @@ package yf_pkg;
   localparam int unsigned INT_SF          = 6;
 
   // causes that have a source in this release
-  localparam logic [INT_CAUSES-1:0] INT_IMPLEMENTED = 7'b000_0001;
+  localparam logic [INT_CAUSES-1:0] INT_IMPLEMENTED = 7'b001_1111;
 
   // ALIGN fields
   localparam int unsigned LOCK_COUNT_W    = 4;

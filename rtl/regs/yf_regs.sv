@@ -25,7 +25,21 @@ module yf_regs
     output config_t o_config,
     output logic    o_tx_run,
     input  logic    i_tx_active,
-    input  logic    i_tx_underrun
+    input  logic    i_tx_underrun,
+
+    // receive state and events
+    input  logic                    i_rx_locked,
+    input  logic                    i_rx_lock_event,
+    input  logic                    i_rx_lock_loss_event,
+    input  logic                    i_rx_los_event,
+    input  logic                    i_rx_frame_event,
+    input  logic                    i_fifo_drop_event,
+    input  logic                    i_failed_beat_event,
+    input  logic                    i_row_valid,
+    input  logic [ ROW_COUNT_W-1:0] i_row_ones,
+    input  logic [ ROW_COUNT_W-1:0] i_row_zeros,
+    input  logic [SLOT_COUNT_W-1:0] i_row_uncorrectable,
+    output logic                    o_rx_run
 );
 
   // ===========================================================================
@@ -46,6 +60,12 @@ module yf_regs
   localparam int unsigned COUNTER_HI_W = COUNTER_W - APB_DATA_W;
   localparam int unsigned COUNT_PARTS = 4;
   localparam int unsigned COUNT_PART_W = COUNTER_W / COUNT_PARTS;
+  localparam int unsigned INCREMENT_W = ROW_COUNT_W;
+  localparam int unsigned FIRST_UNIT_COUNTER = int'(CNT_FAILED_BEATS);
+
+  // corrected bits of one row pair, both lanes
+  localparam int unsigned ROW_COUNT_MAX = BRD_LANES * BRD_B * BRD_N;
+  localparam int unsigned ROW_SPACING = 4;
 
   localparam config_t CONFIG_RESET = '{
       mode: MODE_BRAIDED,
@@ -62,11 +82,6 @@ module yf_regs
       los_timeout: LOS_TIMEOUT_W'(256),
       ext_scale: {EXT_SCALE_W'(12), EXT_SCALE_W'(10), EXT_SCALE_W'(8)}
   };
-
-  // Counters below COUNTER_FIRST have no event source in this release. They
-  // are not built and their addresses stay unmapped, so adding them means
-  // lowering COUNTER_FIRST and driving the new bits of count_event.
-  localparam int unsigned COUNTER_FIRST = int'(CNT_TX_UNDERRUNS);
 
   // ===========================================================================
   // APB access
@@ -102,20 +117,20 @@ module yf_regs
   // ===========================================================================
   // Address decode
   // ===========================================================================
-  logic                            sel_id;
-  logic                            sel_version;
-  logic                            sel_ctrl;
-  logic                            sel_status;
-  logic                            sel_int_status;
-  logic                            sel_int_enable;
-  logic                            sel_align;
-  logic                            sel_pilot_check;
-  logic                            sel_los_timeout;
-  logic                            sel_ext_scale;
-  logic                            sel_cnt_ctrl;
-  logic [COUNTERS-1:COUNTER_FIRST] sel_count_lo;
-  logic [COUNTERS-1:COUNTER_FIRST] sel_count_hi;
-  logic                            mapped;
+  logic                sel_id;
+  logic                sel_version;
+  logic                sel_ctrl;
+  logic                sel_status;
+  logic                sel_int_status;
+  logic                sel_int_enable;
+  logic                sel_align;
+  logic                sel_pilot_check;
+  logic                sel_los_timeout;
+  logic                sel_ext_scale;
+  logic                sel_cnt_ctrl;
+  logic [COUNTERS-1:0] sel_count_lo;
+  logic [COUNTERS-1:0] sel_count_hi;
+  logic                mapped;
 
   assign sel_id          = (i_apb_paddr == REG_ID);
   assign sel_version     = (i_apb_paddr == REG_VERSION);
@@ -129,7 +144,7 @@ module yf_regs
   assign sel_ext_scale   = (i_apb_paddr == REG_EXT_SCALE);
   assign sel_cnt_ctrl    = (i_apb_paddr == REG_CNT_CTRL);
 
-  for (genvar n = COUNTER_FIRST; n < COUNTERS; n++) begin : g_count_sel
+  for (genvar n = 0; n < COUNTERS; n++) begin : g_count_sel
     localparam logic [APB_ADDR_W-1:0] LO_ADDR = REG_CNT_BASE + APB_ADDR_W'(COUNTER_STRIDE * n);
     localparam logic [APB_ADDR_W-1:0] HI_ADDR = LO_ADDR + APB_ADDR_W'(4);
 
@@ -172,6 +187,7 @@ module yf_regs
     status_word                   = '0;
     status_word[STATUS_TX_ACTIVE] = i_tx_active;
     status_word[STATUS_TX_MODE]   = tx_mode_r;
+    status_word[STATUS_RX_LOCKED] = i_rx_locked;
   end
 
   assign int_status_word = APB_DATA_W'(int_status_r);
@@ -268,6 +284,7 @@ module yf_regs
 
   assign o_config = config_r;
   assign o_tx_run = config_r.tx_enable & ~config_r.tx_soft_reset;
+  assign o_rx_run = config_r.rx_enable & ~config_r.rx_soft_reset;
 
   // ===========================================================================
   // Interrupts
@@ -280,8 +297,12 @@ module yf_regs
   logic                  irq_nxt;
 
   always_comb begin
-    cause_event                  = '0;
-    cause_event[INT_TX_UNDERRUN] = i_tx_underrun;
+    cause_event                   = '0;
+    cause_event[INT_TX_UNDERRUN]  = i_tx_underrun;
+    cause_event[INT_RX_LOCK]      = i_rx_lock_event;
+    cause_event[INT_RX_LOCK_LOSS] = i_rx_lock_loss_event;
+    cause_event[INT_RX_LOS]       = i_rx_los_event;
+    cause_event[INT_FIFO_DROP]    = i_fifo_drop_event;
   end
 
   always_comb begin
@@ -318,23 +339,37 @@ module yf_regs
   // ===========================================================================
   // Counters
   // ===========================================================================
-  // Events, snapshot and clear are registered before they act, so they keep
-  // their order and the snapshot rules hold for the event cycle at the port.
-  // A counter is split into parts, and each part takes the carry of the part
-  // below it one cycle later. A snapshot adds the carry still pending.
-  logic                                           count_snapshot;
-  logic                                           count_clear;
-  logic                                           snapshot_r;
-  logic                                           clear_r;
-  logic [COUNTERS-1:COUNTER_FIRST]                count_event;
-  logic [COUNTERS-1:COUNTER_FIRST][COUNTER_W-1:0] count_value;
-  logic [COUNTERS-1:COUNTER_FIRST][COUNTER_W-1:0] snapshot_word_r;
+  // Increments, snapshot and clear are registered before they act, so they
+  // keep their order and the snapshot rules hold for the event cycle at the
+  // port. A counter is split into parts, and each part takes the carry of the
+  // part below it one cycle later. The value seen by a snapshot adds the
+  // carry still pending.
+  logic                                 count_snapshot;
+  logic                                 count_clear;
+  logic                                 snapshot_r;
+  logic                                 clear_r;
+  logic [COUNTERS-1:0][INCREMENT_W-1:0] count_increment;
+  logic [COUNTERS-1:0][  COUNTER_W-1:0] count_value;
+  logic [COUNTERS-1:0][  COUNTER_W-1:0] snapshot_word_r;
 
   assign count_snapshot = write_access & sel_cnt_ctrl & i_apb_pstrb[0] &
       i_apb_pwdata[CNT_CTRL_SNAPSHOT];
   assign count_clear = count_snapshot & i_apb_pwdata[CNT_CTRL_CLEAR];
 
-  assign count_event[CNT_TX_UNDERRUNS] = i_tx_underrun;
+  // event sources
+  always_comb begin
+    count_increment = '0;
+    if (i_row_valid) begin
+      count_increment[CNT_CORRECTED_ONES]  = i_row_ones;
+      count_increment[CNT_CORRECTED_ZEROS] = i_row_zeros;
+      count_increment[CNT_UNCORRECTABLE]   = INCREMENT_W'(i_row_uncorrectable);
+    end
+    count_increment[CNT_FAILED_BEATS] = INCREMENT_W'(i_failed_beat_event);
+    count_increment[CNT_RX_FRAMES]    = INCREMENT_W'(i_rx_frame_event);
+    count_increment[CNT_LOCK_LOSSES]  = INCREMENT_W'(i_rx_lock_loss_event);
+    count_increment[CNT_FIFO_DROPS]   = INCREMENT_W'(i_fifo_drop_event);
+    count_increment[CNT_TX_UNDERRUNS] = INCREMENT_W'(i_tx_underrun);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -346,62 +381,74 @@ module yf_regs
     end
   end
 
-  // The snapshot takes the count before this cycle's event. A clear restarts
-  // from that event, so it is not lost.
-  for (genvar n = COUNTER_FIRST; n < COUNTERS; n++) begin : g_counter
-    logic                                     event_r;
-    logic                                     saturated;
-    logic [COUNT_PARTS-1:1]                   upper_full_r;
+  // The snapshot takes the count before this cycle's increment. A clear
+  // restarts from that increment, so it is not lost.
+  for (genvar n = 0; n < COUNTERS; n++) begin : g_counter
+    logic [INCREMENT_W-1:0]                   increment_r;
     logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_r;
     logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_nxt;
     logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_value;
-    logic [COUNT_PARTS-1:0]                   part_full;
-    logic [COUNT_PARTS-1:0]                   part_in;
+    logic [COUNT_PARTS-1:1]                   part_full;
+    logic [COUNT_PARTS-1:1]                   upper_full_r;
+    logic [COUNT_PARTS-1:1]                   upper_full_nxt;
     logic [COUNT_PARTS-1:0]                   value_in;
     logic [COUNT_PARTS-2:0]                   carry_r;
     logic [COUNT_PARTS-2:0]                   carry_nxt;
+    logic [ COUNT_PART_W:0]                   first_sum;
+    logic                                     overflow;
 
     always_comb begin
-      for (int i = 0; i < COUNT_PARTS; i++) begin
+      for (int i = 1; i < COUNT_PARTS; i++) begin
         part_full[i] = &part_r[i];
       end
     end
 
-    // The upper parts change only at a carry or a clear, which leaves the
-    // first part nearly empty and no carry pending below a changed part, so
-    // their full flags are taken one cycle late. A pending carry leaves the
-    // part above it at zero, so full parts alone mean the maximum.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        upper_full_r <= '0;
-      end else begin
-        upper_full_r <= part_full[COUNT_PARTS-1:1];
+    // The full flags of the upper parts are taken one cycle late. A part
+    // changes only with the carry from below, and the next carry from the
+    // first part comes at least COUNT_PARTS cycles after the last, so the
+    // flags above a pending carry are always current. Clear and overflow
+    // set the parts, and the flags follow at once.
+    assign upper_full_nxt = clear_r ? '0 : overflow ? '1 : part_full;
+
+    // A pending carry that would pass every part above it means the count
+    // has passed its maximum. The parts are set to all ones in the next
+    // cycle, and until then the value reads as the maximum.
+    always_comb begin
+      overflow = 1'b0;
+      for (int j = 0; j < COUNT_PARTS - 1; j++) begin
+        logic passes;
+        passes = 1'b1;
+        for (int k = j + 1; k < COUNT_PARTS; k++) begin
+          passes &= upper_full_r[k];
+        end
+        overflow |= carry_r[j] & passes;
       end
     end
 
-    assign saturated = part_full[0] & (&upper_full_r);
-
     // counting
     always_comb begin
-      part_in[0] = event_r & ~saturated;
+      first_sum    = (clear_r ? '0 : {1'b0, part_r[0]}) + (COUNT_PART_W + 1)'(increment_r);
+      part_nxt[0]  = first_sum[COUNT_PART_W-1:0];
+      carry_nxt[0] = first_sum[COUNT_PART_W];
       for (int i = 1; i < COUNT_PARTS; i++) begin
-        part_in[i] = carry_r[i-1];
+        part_nxt[i] = part_r[i] + COUNT_PART_W'(carry_r[i-1]);
       end
-
-      for (int i = 0; i < COUNT_PARTS; i++) begin
-        part_nxt[i] = part_r[i] + COUNT_PART_W'(part_in[i]);
-      end
-      for (int i = 0; i < COUNT_PARTS - 1; i++) begin
-        carry_nxt[i] = part_in[i] & part_full[i];
+      for (int i = 1; i < COUNT_PARTS - 1; i++) begin
+        carry_nxt[i] = carry_r[i-1] & part_full[i];
       end
 
       if (clear_r) begin
-        part_nxt  = COUNTER_W'(event_r);
+        for (int i = 1; i < COUNT_PARTS; i++) begin
+          part_nxt[i] = '0;
+        end
+        carry_nxt[COUNT_PARTS-2:1] = '0;
+      end else if (overflow) begin
+        part_nxt  = '1;
         carry_nxt = '0;
       end
     end
 
-    // Value with the pending carries added. At most one carry is pending, and
+    // Value with the pending carry added. At most one carry is pending, and
     // it reaches every part above it that is full.
     always_comb begin
       for (int i = 0; i < COUNT_PARTS; i++) begin
@@ -420,21 +467,23 @@ module yf_regs
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        event_r            <= 1'b0;
+        increment_r        <= '0;
         part_r             <= '0;
         carry_r            <= '0;
+        upper_full_r       <= '0;
         snapshot_word_r[n] <= '0;
       end else begin
-        event_r <= count_event[n];
-        part_r  <= part_nxt;
-        carry_r <= carry_nxt;
+        increment_r  <= count_increment[n];
+        part_r       <= part_nxt;
+        carry_r      <= carry_nxt;
+        upper_full_r <= upper_full_nxt;
         if (snapshot_r) begin
           snapshot_word_r[n] <= count_value[n];
         end
       end
     end
 
-    assign count_value[n] = part_value;
+    assign count_value[n] = overflow ? '1 : part_value;
   end
 
   // ===========================================================================
@@ -455,7 +504,7 @@ module yf_regs
         | ({APB_DATA_W{sel_los_timeout}} & los_timeout_word)
         | ({APB_DATA_W{sel_ext_scale}} & ext_scale_word);
 
-    for (int n = COUNTER_FIRST; n < COUNTERS; n++) begin
+    for (int n = 0; n < COUNTERS; n++) begin
       read_word |= {APB_DATA_W{sel_count_lo[n]}} & snapshot_word_r[n][APB_DATA_W-1:0];
       read_word |= {APB_DATA_W{sel_count_hi[n]}}
           & APB_DATA_W'(snapshot_word_r[n][APB_DATA_W+:COUNTER_HI_W]);
@@ -477,14 +526,34 @@ module yf_regs
   logic                                                                 access_phase;
   logic                                                                 setup_or_wait;
   logic [APB_ADDR_W+APB_DATA_W+$bits(i_apb_pstrb)+$bits(i_apb_pprot):0] request;
-  logic [                                                          2:0] controls;
+  logic [                                                          9:0] controls;
+  logic [                                              ROW_SPACING-2:0] rows_recent;
 
   assign access_phase = i_apb_psel & i_apb_penable;
   assign setup_or_wait = i_apb_psel & (~i_apb_penable | ~o_apb_pready);
   assign request = {
     i_apb_pwrite, i_apb_paddr, i_apb_pwdata & {APB_DATA_W{i_apb_pwrite}}, i_apb_pstrb, i_apb_pprot
   };
-  assign controls = {i_apb_psel, i_apb_penable, i_tx_underrun};
+  assign controls = {
+    i_apb_psel,
+    i_apb_penable,
+    i_tx_underrun,
+    i_rx_lock_event,
+    i_rx_lock_loss_event,
+    i_rx_los_event,
+    i_rx_frame_event,
+    i_fifo_drop_event,
+    i_failed_beat_event,
+    i_row_valid
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rows_recent <= '0;
+    end else begin
+      rows_recent <= {rows_recent[ROW_SPACING-3:0], i_row_valid};
+    end
+  end
 
   a_enable_with_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_penable |-> i_apb_psel)
@@ -504,7 +573,26 @@ module yf_regs
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(controls))
-  else $error("yf_regs: unknown psel, penable or underrun");
+  else $error("yf_regs: unknown psel, penable or event");
+
+  a_row_counts_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> !$isunknown(
+      {i_row_ones, i_row_zeros, i_row_uncorrectable}
+  ))
+  else $error("yf_regs: unknown row counts");
+
+  a_row_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> rows_recent == '0)
+  else $error("yf_regs: row counts closer than %0d cycles", ROW_SPACING);
+
+  a_row_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row_valid |-> int'(i_row_ones) <= ROW_COUNT_MAX && int'(i_row_zeros) <= ROW_COUNT_MAX)
+  else $error("yf_regs: row count above %0d", ROW_COUNT_MAX);
+
+  a_status_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_tx_active, i_rx_locked}))
+  else $error("yf_regs: unknown status input");
 
   a_pready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready)
@@ -523,37 +611,52 @@ module yf_regs
     $error("yf_regs: counter parts do not split the counter evenly");
   end
 
-  for (genvar n = COUNTER_FIRST; n < COUNTERS; n++) begin : g_count_check
-    logic [COUNTER_W-1:0] count_prev;
+  // A row increment must leave a single carry out of the first part.
+  if (ROW_COUNT_MAX > 2 ** COUNT_PART_W || INCREMENT_W > COUNT_PART_W + 1) begin : g_count_increment
+    $error("yf_regs: row increment too wide for the first counter part");
+  end
 
-    always_ff @(posedge i_clk) begin
-      count_prev <= count_value[n];
-    end
+  if (ROW_SPACING < COUNT_PARTS) begin : g_count_spacing
+    $error("yf_regs: rows closer than the carry chain is long");
+  end
 
-    a_count_monotonic :
+  function automatic logic [COUNTER_W-1:0] saturating_add(input logic [COUNTER_W-1:0] count,
+                                                          input logic [INCREMENT_W-1:0] increment);
+    logic [COUNTER_W:0] sum;
+    sum = {1'b0, count} + (COUNTER_W + 1)'(increment);
+    return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
+  endfunction
+
+  for (genvar n = 0; n < COUNTERS; n++) begin : g_count_check
+    a_count_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !clear_r |=> count_value[n] >= count_prev && count_value[n] - count_prev <= 1)
-    else $error("yf_regs: counter %0d decreased or skipped without a clear", n);
+        !clear_r |=> count_value[n] == saturating_add(
+        $past(count_value[n]), $past(g_counter[n].increment_r)
+    ))
+    else $error("yf_regs: counter %0d did not add its increment", n);
 
     a_count_after_clear :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_r |=> count_value[n] <= 1)
-    else $error("yf_regs: counter %0d not cleared", n);
-
-    a_count_saturates :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !clear_r && &count_value[n] |=> &count_value[n])
-    else $error("yf_regs: counter %0d left its maximum without a clear", n);
-
-    a_saturation :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_counter[n].saturated == &count_value[n])
-    else $error("yf_regs: counter %0d saturation flag wrong", n);
+        clear_r |=> count_value[n] == COUNTER_W'($past(
+        g_counter[n].increment_r
+    )))
+    else $error("yf_regs: counter %0d not cleared to its increment", n);
 
     a_one_carry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(g_counter[n].carry_r))
     else $error("yf_regs: counter %0d has two carries pending", n);
 
-    for (genvar i = 0; i < COUNT_PARTS - 1; i++) begin : g_part
+    for (genvar j = 0; j < COUNT_PARTS - 1; j++) begin : g_flags
+      a_full_flags_current :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          g_counter[n].carry_r[j] |->
+          g_counter[n].upper_full_r[COUNT_PARTS-1:j+1] == g_counter[n].part_full[COUNT_PARTS-1:j+1])
+      else $error("yf_regs: counter %0d full flag stale above a carry", n);
+    end
+
+    // Only the first part of a row counter can keep a remainder beside its
+    // carry.
+    for (genvar i = (n < FIRST_UNIT_COUNTER) ? 1 : 0; i < COUNT_PARTS - 1; i++) begin : g_part
       a_carry_part_zero :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           g_counter[n].carry_r[i] |-> g_counter[n].part_r[i] == '0)
