@@ -1,4 +1,3 @@
--F yf_bch_hd.f
 yf_siso_pkg.sv
 yf_siso_rank.sv
 yf_siso_lrp.sv

@@ -206,9 +206,9 @@ module yf_siso
   metric_t [PATTERNS-1:0] lrp_sum_last_nxt;
 
   always_comb begin
-    for (int i = 0; i < LRPS; i++) begin
-      lrp_exp_nxt[i]  = gf_exp_t'(LAST - 1) - gf_exp_t'(lrp[i].position);
-      lrp_last_nxt[i] = lrp[i].position == pos_t'(LAST);
+    for (int index = 0; index < LRPS; index++) begin
+      lrp_exp_nxt[index]  = gf_exp_t'(LAST - 1) - gf_exp_t'(lrp[index].position);
+      lrp_last_nxt[index] = lrp[index].position == pos_t'(LAST);
     end
     for (int k = 0; k < PATTERNS; k++) begin
       logic last_inverted;
