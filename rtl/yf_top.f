@@ -4,4 +4,9 @@
 -F tx/yf_ingress.f
 -F tx/yf_brd_enc.f
 -F tx/yf_txfrm.f
+-F rx/yf_rxfrm.f
+-F dec/yf_bch_hd.f
+-F dec/yf_siso.f
+-F dec/yf_brd_dec.f
+-F rx/yf_egress.f
 top/yf_top.sv

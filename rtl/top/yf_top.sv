@@ -5,68 +5,102 @@
 module yf_top
   import yf_pkg::*;
 (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // APB4
-  input  logic                  i_apb_psel,
-  input  logic                  i_apb_penable,
-  input  logic                  i_apb_pwrite,
-  input  logic [APB_ADDR_W-1:0] i_apb_paddr,
-  input  logic [APB_DATA_W-1:0] i_apb_pwdata,
-  input  logic [3:0]            i_apb_pstrb,
-  input  logic [2:0]            i_apb_pprot,
-  output logic [APB_DATA_W-1:0] o_apb_prdata,
-  output logic                  o_apb_pready,
-  output logic                  o_apb_pslverr,
-  output logic                  o_irq,
+    // APB4
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr,
+    output logic                  o_irq,
 
-  // host TX stream
-  input  logic                  i_tx_tvalid,
-  output logic                  o_tx_tready,
-  input  beat_t                 i_tx_tdata,
+    // host TX stream
+    input  logic  i_tx_tvalid,
+    output logic  o_tx_tready,
+    input  beat_t i_tx_tdata,
 
-  // host RX stream
-  output logic                  o_rx_tvalid,
-  input  logic                  i_rx_tready,
-  output beat_t                 o_rx_tdata,
-  output logic                  o_rx_tuser,
+    // host RX stream
+    output logic  o_rx_tvalid,
+    input  logic  i_rx_tready,
+    output beat_t o_rx_tdata,
+    output logic  o_rx_tuser,
 
-  // line TX
-  output logic                  o_line_tx_valid,
-  output beat_t                 o_line_tx_data,
-  output symbol_mask_t          o_line_tx_pilot,
+    // line TX
+    output logic         o_line_tx_valid,
+    output beat_t        o_line_tx_data,
+    output symbol_mask_t o_line_tx_pilot,
 
-  // line RX
-  input  logic                  i_line_rx_valid,
-  input  llr_beat_t             i_line_rx_llr
+    // line RX
+    input logic      i_line_rx_valid,
+    input llr_beat_t i_line_rx_llr
 );
 
   // ===========================================================================
   // Registers
   // ===========================================================================
-  config_t          config_q;
-  logic             tx_run;
-  logic             tx_underrun;
+  config_t                          config_q;
+  logic                             tx_run;
+  logic                             tx_underrun;
+  logic                             rx_run;
+
+  logic                             frame_beat;
+  logic                             frame_beat_first;
+  brd_lane_llr_t                    lane_llr;
+  logic                             rx_flush;
+  logic                             rx_locked;
+  logic                             rx_los;
+  logic                             rx_lock_event;
+  logic                             rx_lock_loss_event;
+  logic                             rx_frame_event;
+
+  logic                             row_valid;
+  logic                             row_first;
+  brd_row_info_t                    row_info;
+  logic                             row_fail;
+  logic          [ ROW_COUNT_W-1:0] row_ones;
+  logic          [ ROW_COUNT_W-1:0] row_zeros;
+  logic          [SLOT_COUNT_W-1:0] row_uncorrectable;
+
+  logic                             fifo_drop_event;
+  logic                             failed_beat_event;
 
   yf_regs u_regs (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_apb_psel    (i_apb_psel),
-    .i_apb_penable (i_apb_penable),
-    .i_apb_pwrite  (i_apb_pwrite),
-    .i_apb_paddr   (i_apb_paddr),
-    .i_apb_pwdata  (i_apb_pwdata),
-    .i_apb_pstrb   (i_apb_pstrb),
-    .i_apb_pprot   (i_apb_pprot),
-    .o_apb_prdata  (o_apb_prdata),
-    .o_apb_pready  (o_apb_pready),
-    .o_apb_pslverr (o_apb_pslverr),
-    .o_irq         (o_irq),
-    .o_config      (config_q),
-    .o_tx_run      (tx_run),
-    .i_tx_active   (o_line_tx_valid),
-    .i_tx_underrun (tx_underrun)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_apb_psel          (i_apb_psel),
+      .i_apb_penable       (i_apb_penable),
+      .i_apb_pwrite        (i_apb_pwrite),
+      .i_apb_paddr         (i_apb_paddr),
+      .i_apb_pwdata        (i_apb_pwdata),
+      .i_apb_pstrb         (i_apb_pstrb),
+      .i_apb_pprot         (i_apb_pprot),
+      .o_apb_prdata        (o_apb_prdata),
+      .o_apb_pready        (o_apb_pready),
+      .o_apb_pslverr       (o_apb_pslverr),
+      .o_irq               (o_irq),
+      .o_config            (config_q),
+      .o_tx_run            (tx_run),
+      .i_tx_active         (o_line_tx_valid),
+      .i_tx_underrun       (tx_underrun),
+      .o_rx_run            (rx_run),
+      .i_rx_locked         (rx_locked),
+      .i_rx_lock_event     (rx_lock_event),
+      .i_rx_lock_loss_event(rx_lock_loss_event),
+      .i_rx_los_event      (rx_los),
+      .i_rx_frame_event    (rx_frame_event),
+      .i_fifo_drop_event   (fifo_drop_event),
+      .i_failed_beat_event (failed_beat_event),
+      .i_row_valid         (row_valid),
+      .i_row_ones          (row_ones),
+      .i_row_zeros         (row_zeros),
+      .i_row_uncorrectable (row_uncorrectable)
   );
 
   // ===========================================================================
@@ -83,56 +117,101 @@ module yf_top
   logic             coded_first;
 
   yf_ingress u_ingress (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_run          (tx_run),
-    .i_tx_tvalid    (i_tx_tvalid),
-    .o_tx_tready    (o_tx_tready),
-    .i_tx_tdata     (i_tx_tdata),
-    .o_group_valid  (info_valid),
-    .i_group_ready  (info_ready),
-    .o_group_info   (info_group),
-    .o_group_first  (info_first),
-    .o_underrun     (tx_underrun)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (tx_run),
+      .i_tx_tvalid  (i_tx_tvalid),
+      .o_tx_tready  (o_tx_tready),
+      .i_tx_tdata   (i_tx_tdata),
+      .o_group_valid(info_valid),
+      .i_group_ready(info_ready),
+      .o_group_info (info_group),
+      .o_group_first(info_first),
+      .o_underrun   (tx_underrun)
   );
 
   yf_brd_enc u_brd_enc (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_run          (tx_run),
-    .i_info_valid   (info_valid),
-    .o_info_ready   (info_ready),
-    .i_info         (info_group),
-    .i_info_first   (info_first),
-    .o_coded_valid  (coded_valid),
-    .i_coded_ready  (coded_ready),
-    .o_coded        (coded_group),
-    .o_coded_first  (coded_first)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (tx_run),
+      .i_info_valid (info_valid),
+      .o_info_ready (info_ready),
+      .i_info       (info_group),
+      .i_info_first (info_first),
+      .o_coded_valid(coded_valid),
+      .i_coded_ready(coded_ready),
+      .o_coded      (coded_group),
+      .o_coded_first(coded_first)
   );
 
   yf_txfrm u_txfrm (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_run           (tx_run),
-    .i_coded_valid   (coded_valid),
-    .o_coded_ready   (coded_ready),
-    .i_coded         (coded_group),
-    .i_coded_first   (coded_first),
-    .o_line_tx_valid (o_line_tx_valid),
-    .o_line_tx_data  (o_line_tx_data),
-    .o_line_tx_pilot (o_line_tx_pilot)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_run          (tx_run),
+      .i_coded_valid  (coded_valid),
+      .o_coded_ready  (coded_ready),
+      .i_coded        (coded_group),
+      .i_coded_first  (coded_first),
+      .o_line_tx_valid(o_line_tx_valid),
+      .o_line_tx_data (o_line_tx_data),
+      .o_line_tx_pilot(o_line_tx_pilot)
   );
 
   // ===========================================================================
   // Receive direction
   // ===========================================================================
-  // The receive units are not part of this release, so the host RX port stays
-  // idle and the line RX inputs are not read.
-  assign o_rx_tvalid = 1'b0;
-  assign o_rx_tdata  = '0;
-  assign o_rx_tuser  = 1'b0;
+  yf_rxfrm u_rxfrm (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_run            (rx_run),
+      .i_config         (config_q),
+      .i_line_valid     (i_line_rx_valid),
+      .i_line_llr       (i_line_rx_llr),
+      .i_loop_valid     (o_line_tx_valid),
+      .i_loop_data      (o_line_tx_data),
+      .o_beat           (frame_beat),
+      .o_beat_first     (frame_beat_first),
+      .o_lane_llr       (lane_llr),
+      .o_flush          (rx_flush),
+      .o_locked         (rx_locked),
+      .o_los            (rx_los),
+      .o_lock_event     (rx_lock_event),
+      .o_lock_loss_event(rx_lock_loss_event),
+      .o_frame_event    (rx_frame_event)
+  );
 
-  logic rx_unused;
-  assign rx_unused = ^{i_rx_tready, i_line_rx_valid, i_line_rx_llr, config_q};
+  yf_brd_dec u_brd_dec (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_ext_scale        (config_q.ext_scale),
+      .i_beat             (frame_beat),
+      .i_beat_first       (frame_beat_first),
+      .i_lane_llr         (lane_llr),
+      .i_flush            (rx_flush),
+      .o_row_valid        (row_valid),
+      .o_row_first        (row_first),
+      .o_row_info         (row_info),
+      .o_row_fail         (row_fail),
+      .o_row_ones         (row_ones),
+      .o_row_zeros        (row_zeros),
+      .o_row_uncorrectable(row_uncorrectable)
+  );
+
+  yf_egress u_egress (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_run              (rx_run),
+      .i_flush            (rx_flush),
+      .i_row_valid        (row_valid),
+      .i_row_first        (row_first),
+      .i_row_info         (row_info),
+      .i_row_fail         (row_fail),
+      .o_rx_tvalid        (o_rx_tvalid),
+      .i_rx_tready        (i_rx_tready),
+      .o_rx_tdata         (o_rx_tdata),
+      .o_rx_tuser         (o_rx_tuser),
+      .o_drop_event       (fifo_drop_event),
+      .o_failed_beat_event(failed_beat_event)
+  );
 
 endmodule
