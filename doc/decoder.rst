@@ -1,0 +1,422 @@
+.. ============================================================================
+.. decoder.rst : braided decoder algorithm and fixed-point rules
+.. ============================================================================
+
+=====================================
+Yamba-FEC braided decoder algorithm
+=====================================
+
+1. Overview
+===========
+
+The braided decoder corrects each lane in five iteration stages. Stages 1 to
+3 are soft stages with eight Chase-Pyndiah soft-in soft-out engines
+(``yf_siso``, four per lane). Stages 4 and 5 are hard stages with algebraic
+t=2 decoders of the eBCH(256,239) component code of interface section 4.1.
+Every stage decodes every component of the lane once.
+
+Each array bit is a back bit of one component and a front bit of another
+(interface section 4.2). While it is soft, the decoder window stores three
+values for it: the channel LLR, the back extrinsic written by the component
+that holds it as a back bit (bits 128 to 255), and the front extrinsic written
+by the component that holds it as a front bit (bits 0 to 127). A soft decode
+reads the channel LLR and the extrinsic of the other role, and writes the
+extrinsic of its own role, so no component gets its own extrinsic back. Stage
+4 turns every bit into a hard decision, and the hard stages correct the hard
+bits.
+
+This document fixes the arithmetic of the soft engine and of the hard stages.
+The RTL of both must match the reference model ``dv/model/yf_dec`` bit for
+bit. The schedule of the window is not fixed here (section 5).
+
+2. Number formats
+=================
+
+The stored and internal quantities of a soft decode are given in the
+following table. Every signed value is two's complement.
+
+==========================  ======  ===========  ====================================
+Quantity                    Bits    Range        Notes
+==========================  ======  ===========  ====================================
+Channel LLR ``L``           5       -15 to 15    -16 is read as -15
+Extrinsic ``E``, per role   5       -15 to 15    -16 is never written
+Soft position               15                   ``L``, back ``E``, front ``E``
+Scale value ``v``           5       0 to 31      ``EXT_SCALE.STAGEt``, factor v/16
+Scaled a-priori ``A``       6       -29 to 29    section 3.1
+Soft input ``r``            6       -31 to 31    saturated
+Reliability ``rho``         5       0 to 31      ``|r|``
+Candidate metric ``M``      8       0 to 217     section 3.4
+Hard bit                    1                    after stage 4
+==========================  ======  ===========  ====================================
+
+A positive value favours bit 0 and zero carries no information, as for the
+line LLRs.
+
+3. Soft engine
+==============
+
+3.1 Soft input
+--------------
+
+For every position ``j`` (0 to 255) of the component, the engine receives the
+channel LLR ``L[j]`` and the extrinsic ``E[j]`` of the other role. With the
+scale value ``v`` of the stage it forms
+
+::
+
+   A[j] = sign(E[j]) * ((|E[j]| * v + 8) >> 4)
+   r[j] = sat31(L[j] + A[j])
+
+``sat31`` limits to -31..31. The rounding is half away from zero on the
+magnitude, so a value and its negation give results of opposite sign and
+equal size. ``A`` is zero when ``E`` is zero.
+
+The hard decision is ``y[j] = 1`` when ``r[j] < 0`` and 0 otherwise, so a
+zero input decides 0. The reliability is ``rho[j] = |r[j]|``.
+
+3.2 Least reliable positions
+----------------------------
+
+The four least reliable positions ``p0`` to ``p3`` are the four positions with
+the smallest key ``rho[j] * 256 + j``, ordered by ascending key. A zero input
+is therefore the least reliable value, and among equal reliabilities the lower
+position comes first. Every position can be chosen, including the extended
+bit 255.
+
+3.3 Test patterns
+-----------------
+
+Test pattern ``k`` (0 to 15) is the hard decision ``y`` with position ``p_i``
+inverted for every ``i`` whose bit is set in ``k``. Pattern 0 is ``y``
+itself, pattern 1 inverts ``p0`` and pattern 15 inverts all four.
+
+Each pattern is decoded by a t=2 core that follows the rules of section 4.1.
+The syndromes of a pattern are the syndromes of ``y`` with the syndrome
+contributions of its inverted positions added, so one syndrome computation
+per component serves all sixteen. A pattern that the core rejects gives no
+candidate. A pattern that it accepts gives the candidate ``c_k``, the pattern
+with the corrected bits inverted.
+
+3.4 Metric and best candidate
+-----------------------------
+
+The metric of a candidate is the sum of the reliabilities of the positions
+where it differs from the hard decision.
+
+::
+
+   M_k = sum of rho[j] over every j with c_k[j] != y[j]
+
+A candidate differs from ``y`` in at most seven positions (four pattern bits,
+two corrections and the extended bit), so ``M_k`` is at most 217 and fits in
+8 bits without saturation.
+
+The best candidate ``D`` is the accepted candidate with the smallest metric.
+Among equal metrics the lower pattern index wins. Its bits are the decisions
+``d[j]``, and its metric is ``M_D``.
+
+3.5 Extrinsic
+-------------
+
+The competitor metric ``M_C[j]`` of position ``j`` is the smallest metric of
+the accepted candidates with ``c_k[j] != d[j]``. Only its value is used, so it
+needs no tie rule. A position has no competitor when every accepted candidate
+agrees with ``D`` there.
+
+With ``s[j] = +1`` for ``d[j] = 0`` and ``s[j] = -1`` for ``d[j] = 1``, the
+extrinsic is
+
+::
+
+   E_out[j] = sat15(s[j] * (M_C[j] - M_D) - r[j])    with a competitor
+   E_out[j] = s[j] * BETA                           without a competitor
+
+with ``BETA = 4`` and ``sat15`` limiting to -15..15. The engine writes
+``E_out`` into the own role of all 256 positions: the back extrinsic for bits
+128 to 255 and the front extrinsic for bits 0 to 127. It writes nothing else,
+and the window does not store ``d``.
+
+A position can have a competitor only if some accepted candidate differs
+from ``D`` there. That is one of the four least reliable positions, bit 255
+or a position that one of the sixteen t=2 decodes corrected, so at most 37
+positions of a component take the first formula and all others take ``s[j] *
+BETA``.
+
+An equivalent form avoids the multiply by ``s[j]``. With ``delta = M_C[j] -
+M_D``, the magnitude before the sign is ``delta - rho[j]`` where ``d[j] =
+y[j]`` and ``delta + rho[j]`` where ``d[j] != y[j]``. The value before
+saturation lies in -248..248, which needs 9 bits.
+
+3.6 No candidate
+----------------
+
+When all sixteen patterns are rejected, the engine writes ``E_out[j] = 0``
+for all 256 positions. The next decode of each position then uses its
+channel LLR and the extrinsic of the other role only. Section 7.3 compares
+this with a small reliability in the direction of ``y``, which gave no
+measurable gain.
+
+3.7 Properties
+--------------
+
+The engine is deterministic, because every choice above has a tie rule.
+
+When ``y`` is a codeword, pattern 0 is accepted with ``M_0 = 0``, so ``D =
+y``. Every other candidate differs from ``y`` in at least six positions,
+``M_C[j] >= rho[j]``, and so ``s[j] * E_out[j] >= 0`` at every position. The
+extrinsic is zero or agrees with the codeword in sign, and a stream whose
+channel hard decisions form codewords is left unchanged by any number of
+soft stages.
+
+3.8 Worst-case widths
+---------------------
+
+The widest intermediate values of the engine are given in the following
+table. They need no saturation other than the two named in section 3.
+
+==============================  ======  ================
+Value                           Bits    Range
+==============================  ======  ================
+``|E| * v + 8``                 9       0 to 473
+``L + A`` before ``sat31``      7       -44 to 44
+LRP key ``rho * 256 + j``       13      0 to 8191
+``M_k``, ``M_C``                8       0 to 217
+``E_out`` before ``sat15``      9       -248 to 248
+Stage 4 sum ``L + E + E``       7       -45 to 45
+==============================  ======  ================
+
+4. Hard stages
+==============
+
+4.1 t=2 decoder
+---------------
+
+The t=2 decoder works on a 256-bit word ``z``. It computes the syndromes
+
+::
+
+   S1 = z(alpha)    S3 = z(alpha^3)
+
+over bits 0 to 254 in the polynomial order of interface section 4.1, and the
+parity ``P`` of all 256 bits. The number of errors ``w`` in bits 0 to 254
+follows from the syndromes.
+
+- ``S1 = 0`` and ``S3 = 0`` gives ``w = 0``.
+- ``S1 != 0`` and ``S3 = S1^3`` gives ``w = 1``, at the position whose locator
+  is ``S1``.
+- Otherwise, with ``S1 != 0``, the locator ``1 + S1 x + (S1^2 + S3/S1) x^2``
+  gives ``w = 2`` when it has two distinct roots. The error locators are the
+  inverses of the roots.
+- ``S1 = 0`` with ``S3 != 0``, or a locator without two roots, is a failure.
+
+Bit ``k`` (0 to 254) has the locator ``alpha^(254-k)``. After the ``w``
+corrections, the extended bit 255 is inverted when ``P xor (w mod 2) = 1``.
+The decode fails when ``w`` plus that inversion exceeds 2. A failed decode
+changes nothing. Every pattern of three errors is therefore reported as a
+failure, never miscorrected, and the core of the soft engine rejects the same
+patterns.
+
+4.2 Conversion at stage 4
+-------------------------
+
+Stage 4 converts a block row before it decodes it. Every bit of block row
+``R`` gets the hard value
+
+::
+
+   h = 1 when L + E_back + E_front < 0, else 0
+
+which needs no scale factor and decides 0 on a zero sum. Front bits of a stage
+4 decode lie in older block rows, which were converted by their own stage 4
+decode. The soft fields of a converted bit are no longer read by the hard
+stages.
+
+4.3 Write-back
+--------------
+
+A hard decode writes only the bits it corrected, with their corrected value,
+as interface section 9.7 requires. A failed hard decode writes nothing.
+
+5. Schedule of the reference model
+==================================
+
+The model in ``dv/model/yf_dec/braid.py`` uses an idealised schedule. Stage
+``t`` decodes the 16 components of block row ``R`` of both lanes when block
+row ``R + 20*(t-1)`` arrives. Within one arrival the stages run from 1 to 5,
+and every decode sees every earlier write. The decodes of one arrival share
+no bit, because a stage reads block rows ``R - 21 + 2C`` and ``R`` and the
+stages are 20 block rows apart, so their order does not change the result.
+
+Note that block row ``R`` is converted at stage 4 when block row ``R + 60``
+arrives, while stage 3 of block row ``R + 21`` runs one arrival later. The
+bits of block column 0 of block row ``R`` (one eighth of the row) are thus
+converted before their last front extrinsic is written. The fixed round trips
+and the RAM banking of the RTL are not yet part of the model. When they are
+specified, the model will follow that schedule exactly and the figures of
+section 7 will be measured again.
+
+6. Reference model
+==================
+
+The model files are given in the following table. All of them work on NumPy
+arrays with many components at once.
+
+==================================  ==============================================
+File                                Contents
+==================================  ==============================================
+``dv/model/yf_dec/ebch.py``         GF(2^8), encoder, syndromes, t=2 decoder
+``dv/model/yf_dec/siso.py``         soft engine, fixed and floating point
+``dv/model/yf_dec/braid.py``        lane encoder, windowed decoder of section 5
+``dv/model/yf_dec/channel.py``      DP-16QAM channel, LLRs, quantiser
+``dv/model/yf_dec/sim.py``          one BER trial
+``dv/model/yf_dec/test_model.py``   checks of the model
+``dv/model/yf_ber.py``              BER study of section 7
+==================================  ==============================================
+
+The floating-point variant (``Engine.floating``) applies the same rules to
+real numbers. It does not round, and it keeps the two saturations at the same
+values in nats (``sat31`` and ``sat15`` times the LLR step). ``BETA`` and the
+failure value are also converted to nats.
+
+The checks run with ``python3 -m unittest yf_dec.test_model`` in
+``dv/model``. They compare the t=2 decoder with galois on random codewords
+with 0 to 5 errors and on every single and double error, compare the encoder
+and the generator polynomial with galois, compare the vectorised engine with
+a per-component engine that uses galois as its t=2 core, check the codeword
+property of section 3.7, and decode an error-free braided stream.
+
+7. BER study
+============
+
+7.1 Channel
+-----------
+
+Random information bits are split into the two lanes and encoded as in
+interface section 4, from zero history. Frames, pilots and the scrambler are
+left out, because they do not change the BER. FEC data bits ``2n`` and
+``2n+1`` fall on the sign and the amplitude bit of one dimension (interface
+sections 2.3 and 3.1). Lane coded bit ``n`` of lane 0 is therefore the sign
+bit and the same bit of lane 1 the amplitude bit of one 4-PAM dimension with
+the level ``(1 - 2*sign) * (3 - 2*amplitude)``.
+
+The noise is white Gaussian with variance ``N0/2`` per dimension, and Es is
+the mean energy of one polarization symbol (10 for these levels). The LLRs
+are exact log-MAP values. The fixed-point model receives
+``clip(round(LLR / 0.5), -15, 15)``, which clips at 7.5 nats. The
+floating-point model receives the LLRs unquantised.
+
+7.2 Method
+----------
+
+One trial encodes, transmits and decodes four lane pairs of 800 block rows.
+The zero history keeps the first block rows nearly free of errors, and the
+error rate reaches its steady level only after about 100 block rows. The last
+50 or so block rows have more errors, because they miss their partner
+components. Block rows 0 to 119 and the last 63 block rows are therefore not
+counted, and a trial counts 8,766,336 information bits. The two variants use
+the same seeds at each Es/N0, so they see the same bits and noise.
+
+A point runs rounds of six trials until it has reached its least number of
+rounds and its error count. The Es/N0 at a post-FEC BER of 1e-4 is
+interpolated linearly in ``log10(BER)`` between the two points that bracket
+it, and the grid is extended in steps of 0.05 dB until 1e-4 is bracketed. The
+limits of the two modes are given in the following table.
+
+=======  ======================================  ======  ======  ============================================
+Mode     Es/N0 grid (dB)                         Rounds  Errors  Command
+=======  ======================================  ======  ======  ============================================
+full     13.40, 13.45, 13.50, 13.55              2 to 6  2000    ``python3 dv/model/yf_ber.py``
+quick    13.45, 13.50, 13.55                     1 to 2  200     ``python3 dv/model/yf_ber.py --quick``
+=======  ======================================  ======  ======  ============================================
+
+The study passes when the fixed-point model needs at most 0.2 dB more Es/N0
+than the floating-point model. Otherwise, or when 1e-4 cannot be bracketed,
+``yf_ber.py`` exits with status 1. It also exits with status 1 when only one
+variant is run, because the limit is then not checked.
+
+7.3 Design choices
+------------------
+
+The settings were chosen on the fixed-point model, one setting changed at a
+time from the chosen set (LLR step 0.5 nat, ``BETA`` 4, failure value 0,
+scale values 8, 10 and 12, ``sat31``, ``sat15``). Every row was run as
+``python3 dv/model/yf_ber.py --quick --variants fixed`` with the option
+shown, which simulated 157,794,048 bits per row (three points of 52,598,016
+bits). The results are given in the following table. The runs share their
+seeds, so they see the same noise, but differences below about 0.01 dB are
+within the spread of the bursty error counts.
+
+=====================================  ==========  =========  ==========  =============
+Setting (option)                       BER at      Errors at  All errors  Es/N0 at 1e-4
+                                       13.50 dB    13.50 dB
+=====================================  ==========  =========  ==========  =============
+chosen set                             9.327e-05   4,906      36,156      13.498 dB
+``BETA`` 2 (``--beta 2``)              9.118e-05   4,796      31,058      13.497 dB
+``BETA`` 8 (``--beta 8``)              5.331e-04   28,039     122,310     13.536 dB
+failure value 2 (``--fail-value 2``)   1.131e-04   5,948      37,722      13.502 dB
+scales 6, 8, 10 (``--scales 6 8 10``)  1.016e-04   5,346      27,042      13.500 dB
+scales 10, 12, 14                      2.855e-04   15,016     not run     not run
+=====================================  ==========  =========  ==========  =============
+
+The run with scale values 10, 12 and 14 was stopped after its 13.45 dB and
+13.50 dB points to free the machine, so it has no Es/N0 at 1e-4. A ``BETA``
+of 2 to 4 is best, and larger values give too much weight to positions on
+which all candidates agree. A non-zero failure value gives no gain, so a
+failed decode writes zero, which is also the simplest rule. The register
+reset values 8, 10 and 12 are as good as the lower set and better than the
+higher one, so they are kept.
+
+The LLR step, the width of the soft input and the width of the extrinsic
+were chosen in earlier runs of the same model that counted block rows 21 to
+238 of 260-row streams, before the steady state of section 7.2 was known,
+and partly with ``BETA`` 12. Those runs favoured a step of 0.5 nat over 0.4,
+0.75 and 1.0 nat, showed no gain from a 7-bit soft input without ``sat31``
+and a loss from a 4-bit extrinsic. In the same runs, a floating-point variant
+without the two saturations needed about 0.25 dB more than the one with
+them, which is why the floating-point variant keeps them. These runs were
+not repeated with the present counting, so their numbers are not listed.
+
+7.4 Results
+-----------
+
+The Es/N0 at a post-FEC BER of 1e-4 of both variants is given in the
+following table. The bits and errors are the totals over all points of the
+run, and the command is run by ``make ber``.
+
+========  =============  ===========  =========  ==============================================
+Variant   Es/N0 at 1e-4  Bits         Errors     Command
+========  =============  ===========  =========  ==============================================
+float     13.507 dB      525,980,160  301,996    ``python3 dv/model/yf_ber.py``
+fixed     13.500 dB      631,176,192  263,302    ``python3 dv/model/yf_ber.py``
+float     13.507 dB      157,794,048  43,508     ``python3 dv/model/yf_ber.py --quick``
+fixed     13.498 dB      157,794,048  36,156     ``python3 dv/model/yf_ber.py --quick``
+========  =============  ===========  =========  ==============================================
+
+In the full run the fixed-point model needs 0.007 dB less Es/N0 than the
+floating-point model, and in the quick run 0.008 dB less, which meets the
+limit of 0.2 dB more. The difference is within the spread of the
+measurement. The full run took 1850 s and the quick run 970 s with six
+worker processes, on a machine that other jobs were loading heavily at the
+time (the quick run used 684 s of processor time).
+
+The points of the full run are given in the following table. Every error was
+in lane 1, which carries the amplitude bits (section 7.1). Lane 0 carries the
+more reliable sign bits and had no error at any point.
+
+========  =======  ===========  =======  =========  ===========
+Variant   Es/N0    Bits         Errors   BER        Block rows
+                                                    with errors
+========  =======  ===========  =======  =========  ===========
+float     13.40    105,196,032  213,387  2.028e-03  27,874
+float     13.45    105,196,032  71,236   6.772e-04  18,123
+float     13.50    105,196,032  15,064   1.432e-04  5,717
+float     13.55    210,392,064  2,309    1.097e-05  1,384
+fixed     13.40    105,196,032  188,342  1.790e-03  26,787
+fixed     13.45    105,196,032  62,295   5.922e-04  16,878
+fixed     13.50    105,196,032  10,369   9.857e-05  4,324
+fixed     13.55    315,588,096  2,296    7.275e-06  1,430
+========  =======  ===========  =======  =========  ===========
+
+The 1e-4 point of the floating-point model lies between 13.50 and 13.55 dB,
+and that of the fixed-point model between 13.45 and 13.50 dB. All figures
+were measured with the idealised schedule of section 5.
