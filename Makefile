@@ -27,7 +27,7 @@ MUTANT_ARGS ?=
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: check lint test elab mutants formal schedule synth clean
+.PHONY: check lint test elab mutants formal schedule ber ber-window synth clean
 
 check: lint test elab mutants formal schedule
 
@@ -65,6 +65,19 @@ mutants:
 # faults are caught.
 schedule:
 	python3 dv/model/yf_win_check.py --self-test
+
+# =============================================================================
+# Fixed-point loss
+# =============================================================================
+# Post-FEC BER of the bit-exact and floating-point decoder models against
+# Es/N0, on the idealised schedule and on the exact window schedule. Each
+# exits with 1 when the fixed-point model needs more than 0.2 dB over the
+# floating-point model at a BER of 1e-4. Not part of make check.
+ber:
+	python3 dv/model/yf_ber.py $(BER_ARGS)
+
+ber-window:
+	python3 dv/model/yf_ber_window.py $(BER_ARGS)
 
 # =============================================================================
 # Formal proofs
