@@ -34,9 +34,11 @@ yet.
        advances only on accepted beats and every engine round trip is fixed
        in beats, so visibility follows from beat arithmetic in the RTL and
        the model alike.
-     - Not built yet. Planned: bit-exact top-level runs with random line
-       valid gaps and several frame phases, and an assertion on every engine
-       round trip.
+     - ``make schedule`` checks the beat schedule for every slot pattern.
+       ``brd_dec`` compares the decoder with the exact-schedule model bit for
+       bit, and ``brd_dec_gaps`` repeats it with random beat gaps. The window
+       asserts every engine round trip. ``rx_awgn_near`` compares the top
+       level with the models.
    * - 2
      - A row flag waited for a component whose back bits later decodes could
        still change, about 530 cycles after the line beat.
@@ -44,16 +46,16 @@ yet.
      - A row flag combines the final syndrome and parity of its own back
        components with the last hard outcome of the components holding its
        front bits, and is complete 101 slots after the row.
-     - Not built yet. Planned: latency test at several error loads and fail
-       flags compared with the model near the decoding threshold.
+     - ``rx_latency`` measures line-in to host-out. ``brd_dec`` (seed 3, near
+       the threshold) compares every row flag with the model.
    * - 3
      - The staircase window held six blocks, so the arriving block overwrote
        rows that egress had not read.
      - serious
      - Seven block buffers. The arriving block reuses the oldest buffer
        behind the egress read.
-     - Not built yet. Planned: staircase full-rate run of 20,000 beats and
-       the pointer proof.
+     - Not built yet, because the staircase mode is not built. Planned:
+       staircase full-rate run of 20,000 beats and the pointer proof.
    * - 4
      - After a bit slip the receiver relocks onto a transmitter that never
        restarted. Zero history is then wrong, and wrong bits could leave
@@ -61,31 +63,34 @@ yet.
      - serious
      - Every host beat holding bits of rows R0 to R0+20 after a reset or
        relock (staircase, the first block) is flagged by row index.
-     - Not built yet. Planned: slip and relock test with every beat between
-       slip and clean output flagged.
+     - ``rx_recovery_slip`` at the top level. ``brd_dec`` and the model check
+       that rows 0 to 20 of every lock are flagged.
    * - 5
      - Loss of signal delivered as zero LLRs decodes to an all-zero codeword,
        which passes every check and leaves unflagged.
      - serious
      - A pilot check on every locked beat declares loss of signal within a
        few beats and flushes before those rows reach the host.
-     - Not built yet. Planned: loss-of-signal tests with zero LLRs, random
-       LLRs and valid held low.
+     - ``rxfrm_outage_zero``, ``rxfrm_outage_random`` and
+       ``rxfrm_outage_valid`` on the framer, and ``rx_recovery_zero``,
+       ``rx_recovery_random`` and ``rx_recovery_valid`` at the top level.
    * - 6
      - Signal fail cleared during an outage because no output means no
        corrected bits.
      - serious
      - Signal fail is also raised for an interval that held unlocked time,
        loss of signal or too many failed beats.
-     - Not built yet. Planned: SD and SF test across an outage and recovery.
+     - Not built yet, because the SD and SF alarms are not built. Planned:
+       SD and SF test across an outage and recovery.
    * - 7
      - A braided frame carried a fractional number of host beats, so the
        host beat grid moved at every relock.
      - minor
      - Braided frame of 1190 beats with 704 pad bits and exactly 999 host
        beats of information (interface section 3.2).
-     - ``tx_frames`` checks the frame layout against the model. Planned:
-       relock test comparing RX beats with TX beats in order.
+     - ``tx_frames`` checks the frame layout against the model.
+       ``rx_clean`` and ``rx_recovery_slip`` compare the host RX beats with
+       the TX beats in order after every lock.
    * - 8
      - The transmitter counted an underrun at every enable, before the host
        had sent anything.
@@ -102,16 +107,18 @@ yet.
      - A decode writes only the bits it corrected, with bit enables, and
        writes the value, not a toggle. Same-beat writes to one bit resolve
        to the later stage (interface section 9.7).
-     - Not built yet. Planned: window unit test with three errors in one
-       block column, and the model following the same rule.
+     - The exact-schedule model applies masked hard writes in slot order and
+       ``test_window`` checks two directed cases of it. ``brd_dec`` compares
+       the window with that model.
    * - 10
      - Every window bank needs a read and a write per beat, which the
        one-port macros of the kit cannot give, and the flow has one clock.
      - serious
      - The windows are banked for one-port RAMs with at most one access per
        bank and beat (interface section 9.7).
-     - Not built yet. Planned: an assertion in the window on one access per
-       bank and beat, and layout with the one-port macros.
+     - ``make schedule`` proves the schedule free of bank conflicts, and the
+       window asserts one access per bank and beat in every simulation.
+       Layout with the one-port macros has not been run.
    * - 11
      - A line that stops asserting valid never advances the pilot check or
        the FAW check, so a dead link reports as healthy.
@@ -119,5 +126,5 @@ yet.
      - A programmable timeout in core cycles without line valid declares
        loss of signal (``LOS_TIMEOUT``), and the SD and SF interval is
        counted in core cycles (interface sections 9.3 and 9.8).
-     - Not built yet. Planned: test with valid held low while locked,
-       checking LOS, flush, signal fail and the interrupt.
+     - ``rxfrm_los_timeout`` and ``rxfrm_outage_valid`` on the framer and
+       ``rx_recovery_valid`` at the top level. Signal fail is not built.
