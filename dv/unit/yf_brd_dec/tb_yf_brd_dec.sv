@@ -7,7 +7,8 @@ module tb_yf_brd_dec;
 
   import yf_pkg::*;
 
-  localparam int unsigned OUTPUT_CYCLES = 5;  // FIN read beat to o_row_valid
+  // A row leaves in the fifth cycle after the cycle that presents its FIN read beat.
+  localparam int unsigned OUTPUT_CYCLES = 4;
   localparam int unsigned DRAIN_CYCLES = 64;
 
   logic                                              clk;
@@ -30,6 +31,7 @@ module tb_yf_brd_dec;
   int unsigned                                       gap_percent = 0;
   longint                                            cycle = 0;
   int                                                beats_driven = 0;
+  int                                                beat_index = -1;
   int                                                compared = 0;
   int                                                errors = 0;
   int                                                expected_fd;
@@ -144,8 +146,9 @@ module tb_yf_brd_dec;
         beat_first <= first[0];
         lane_llr   <= llr;
         flush      <= 1'b0;
-        @(posedge clk);
+        beat_index <= beats_driven;
         beats_driven++;
+        @(posedge clk);
       end else if (kind == "flush") begin
         idle_cycle();
         flush <= 1'b1;
@@ -167,7 +170,7 @@ module tb_yf_brd_dec;
     for (int k = OUTPUT_CYCLES; k > 0; k--) begin
       beat_history[k] <= beat_history[k-1];
     end
-    beat_history[0] <= beat ? beats_driven : -1;
+    beat_history[0] <= beat ? beat_index : -1;
   end
 
   // ===========================================================================
@@ -203,7 +206,8 @@ module tb_yf_brd_dec;
         offset = beat_history[OUTPUT_CYCLES] - read_beat;
         if (beat_offset < 0) begin
           beat_offset = offset;
-          $display("rows leave %0d beats after their FIN read beat", beat_offset);
+          $display("rows leave %0d beats after their FIN read beat (%0d cycles)", beat_offset,
+                   OUTPUT_CYCLES + 1);
         end
         if (beat_history[OUTPUT_CYCLES] < 0 || offset != beat_offset) begin
           $error("row %0d: hand-over %0d beats after beat %0d, first row %0d", compared, offset,
