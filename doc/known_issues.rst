@@ -52,6 +52,16 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        valid of ``yf_ingress`` selects 2048 key bits and is the worst such
        net. Input ports with a minimum delay of 0 show hold violations of
        up to 9 ps before layout.
+   * - Stage 4 input path
+     - The window's class and batch selects, the stage 4 conversion sum and
+       the syndrome trees that ``yf_bch_hd_word`` computes before its first
+       register sit in one cycle, an estimated 23 to 31 gate levels. The
+       decoder has not been synthesized as a whole, so this is unmeasured
+       and likely to miss 1739 ps.
+   * - Verilator build of the decoder
+     - A Verilator build of ``yf_brd_dec`` did not finish within 30 minutes
+       and 4.4 GB, so the decoder and top-level receive tests run only in
+       the simulator, and coverage of the decoder cannot be collected yet.
    * - Engine enable fanout
      - ``i_enable`` of each soft engine drives about 28,000 register enables.
        It should come from replicated registers or a clock gate behind

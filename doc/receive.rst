@@ -67,9 +67,10 @@ the same cycle.
 ====================
 
 ``yf_brd_dec`` drives the signals given in the following table, once per
-slot. ``o_row_valid`` is high in the cycle after the FIN read in beat 12 of
-slot ``R + 101`` (braided window specification, section 9), whether or not
-that cycle carries a beat. A row whose FIN read took place before a flush is
+slot. ``o_row_valid`` is high five cycles after the cycle that carries the
+FIN read in beat 12 of slot ``R + 101`` (braided window specification,
+section 9), whether or not the cycles between carry beats, because the final
+check and the counts after the read run on cycles. A row whose FIN read took place before a flush is
 still handed over, and the egress discards it.
 
 ======================  ====================  ========================================
