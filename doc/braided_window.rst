@@ -425,6 +425,11 @@ Limit (line in to host out, braided mode)       512
 Margin                                          52
 ==============================================  =======  ===========
 
+In the RTL the decoder's input register and the final check and counts after
+the FIN read add four cycles to this budget, which leaves a margin of 48.
+The top level measures 452 to 456 cycles from the first line beat of a host
+beat to the host beat (``make test ONLY=rx_latency``).
+
 11. Storage and checks
 ======================
 
@@ -449,7 +454,10 @@ Both lanes together hold 4,530,176 bits in 1,280 macros and 400 banks. The
 soft ring holds 66 rows, 4 more than the 62 that the lifetimes need, because
 the ring must be a multiple of the 6 row classes. Outside the RAMs, each lane
 holds result registers of 20,480 bits per soft stage and 8,192 bits per hard
-stage, two merge registers of 512 bits and 22 fail flags.
+stage, two merge registers of 512 bits and 22 fail flags. The RTL also
+keeps the channel signs of each hard stage in registers, about 12.5 kbit per
+lane and hard stage in all, and an arrival row buffer of 30,720 bits per
+lane.
 
 11.2 Schedule checker
 ---------------------
