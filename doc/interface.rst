@@ -562,18 +562,29 @@ declares LOS on the first locked beat, so the receiver cannot hold a lock,
 and software must not write it. LOS is also declared when ``i_line_rx_valid`` has been low
 for ``LOS_TIMEOUT.CYCLES`` consecutive core clock cycles while locked (with
 ``CTRL.LOOPBACK`` the transmitted beats count as valid). LOS ends the lock
-and is also counted as a loss of lock, and the search starts again.
+and is also counted as a loss of lock, and the search starts again. With the
+reset values of ``ALIGN`` and ``PILOT_CHECK``, clean output resumes within
+four frames after a bit slip or after the signal returns.
 
 9.4 Flush
 ---------
 
-A loss of lock, LOS, a stop of the receive direction or a change of
-``CTRL.MODE`` flushes the receive direction. Every row in the decoder windows
-and every host beat not yet complete is discarded, so no incomplete host beat
-of the old lock leaves afterwards. Host beats already complete are kept in
-the output FIFO and delivered. The next lock starts from an empty decoder. A
-stop or a mode change ends the lock without a loss-of-lock event, and is not
-counted in ``CNT_LOCK_LOSSES``.
+A loss of lock, LOS or a change of ``CTRL.MODE`` flushes the receive
+direction. Every row in the decoder windows and every host beat not yet
+complete is discarded, so no incomplete host beat of the old lock leaves
+afterwards. A host beat is complete when the row pair holding its last bits
+has left the decoder window. Complete host beats are kept in the output FIFO
+and delivered. A flush may also drop the frame beats that completed fewer
+than 6 cycles before the loss, because the framer decides a loss a few
+cycles after the line beat that causes it. The next lock starts from an
+empty decoder.
+
+A stop of the receive direction (``CTRL.RX_ENABLE`` cleared or
+``CTRL.RX_SOFT_RESET`` set) holds it in reset. It discards everything inside
+the direction, the output FIFO included, and ``o_rx_tvalid`` is low from the
+second cycle after the access phase of the write. A stop or a mode change
+ends the lock without a loss-of-lock event, and is not counted in
+``CNT_LOCK_LOSSES``.
 
 9.5 Decoding and fail flags
 ---------------------------
@@ -606,8 +617,9 @@ FIFO is empty and ``i_rx_tready`` is high, host beat ``b`` of a frame leaves a
 fixed number of frame beats after the line beat that completes the last block
 row holding its bits, plus a fixed number of cycles that depends only on
 ``b``, whatever the error load. With ``i_line_rx_valid`` high in every cycle
-the latency of every host beat in cycles is therefore the same on every
-run. A completed host beat that finds 64 beats in the FIFO is dropped, even
+the latency of every host beat in cycles is therefore the same on every run,
+and every host beat leaves at most 512 cycles after the line beat carrying
+its first bit. A completed host beat that finds 64 beats in the FIFO is dropped, even
 when the host takes a beat in the same cycle. The drop is counted in
 ``CNT_FIFO_DROPS`` and raises the ``FIFO_DROP`` cause, and the next host beat
 that enters the FIFO after the drop is flagged.
