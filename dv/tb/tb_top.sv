@@ -698,24 +698,26 @@ module tb_top;
       if (mode == "reset") begin
         wait_cycles(3 * BRD_FRAME_BEATS + $urandom_range(0, 400));
 
-        // hardware reset, then an APB access and a line beat in the first cycle after it
+        // Hardware reset for four cycles. The write starts its setup phase in
+        // the first cycle after the reset and completes in the second without
+        // a wait state, and the line offers a beat in that first cycle.
         rst_n <= 1'b0;
-        rx_log("stop", cycle + 1);
+        rx_log("reset", cycle + 1);
         wait_cycles(3);
+        @(posedge clk);
+        rst_n <= 1'b1;
+        release_cycle = cycle + 1;
         fork
           u_apb.write(REG_ALIGN, 32'h000C_0302);
           begin
             @(posedge clk);
-            rst_n <= 1'b1;
-            release_cycle = cycle + 1;
-            @(posedge clk);
             check(line_rx_valid === 1'b1, "no line beat in the first cycle after i_rst_n");
           end
         join
-        check(u_apb.access_cycle == release_cycle, $sformatf(
-              "APB access phase in cycle %0d, first cycle after reset %0d",
+        check(u_apb.access_cycle == release_cycle + 1, $sformatf(
+              "APB access phase ended in cycle %0d, expected %0d after a setup phase in the first cycle after reset",
               u_apb.access_cycle,
-              release_cycle
+              release_cycle + 1
               ));
         reg_expect("CTRL after i_rst_n", REG_CTRL, 0);
         rx_start(CTRL_RX_RUN);

@@ -23,6 +23,11 @@ FIRST_FEC = tx.DATA_PER_BEAT - tx.PAD_END        # 160
 HISTORY_ROWS = tx.SPAN                           # rows R0 to R0+20 flagged
 ROW_INFO_BITS = 2 * tx.B * tx.INFO_PER_ROW       # 3552 information bits per row pair
 
+# The ingress path from the line to the decoder is allotted 6 cycles, so a
+# frame beat that completes fewer cycles than that before a loss is decided
+# may not have reached the decoder, and the framer drops it.
+LOSS_MARGIN = 6
+
 PILOT_POSITIONS = np.array([tx.SYMBOL_W * s + b for s in tx.PILOT_SYMBOLS for b in range(8)])
 
 
@@ -234,8 +239,9 @@ class FramerModel:
         self.events.append(Event("lock", cycle, position=position))
 
     def _end_lock(self, cause, cycle, line_beat):
-        """Loss of lock or LOS with its flush. Beats of the lock that complete in
-        the deciding line beat may or may not leave, so they are optional."""
+        """Loss of lock or LOS with its flush. Beats of the lock that complete
+        in the last LOSS_MARGIN cycles before the deciding line beat may not
+        have been presented yet, so they are optional."""
         self.locked = False
         kind = "los" if cause in ("pilot", "timeout") else "loss"
         self.events.append(Event(kind, cycle, cause))
@@ -243,7 +249,7 @@ class FramerModel:
         for out in reversed(self.beats):
             if out.lock != self.lock_id:
                 break
-            if line_beat is not None and out.cycle == cycle:
+            if line_beat is not None and out.cycle > cycle - LOSS_MARGIN:
                 out.optional = True
         if kind == "los":
             self.candidate = None
@@ -344,6 +350,10 @@ class FramerModel:
                 if previous_run:
                     self.events.append(Event("flush", cycle, "stop"))
                     self.locked = False
+                    for out in reversed(self.beats):
+                        if out.cycle <= cycle - LOSS_MARGIN:
+                            break
+                        out.optional = True
                 previous_run = 0
                 cycle += 1
                 continue

@@ -6,19 +6,22 @@
 import argparse
 import os
 import sys
+from dataclasses import dataclass
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
+from yf_dec import siso, window  # noqa: E402
 from yf_model import rx, tx  # noqa: E402
 from yf_model.hexio import bits_from_hex, read_host_file, read_line_file  # noqa: E402
 
 LATENCY_LIMIT = 512
 RECOVERY_FRAMES = 4
-# Host beats of a lock cannot leave before the window has taken this many
-# beats, which separates them from the beats of the lock before.
-FIRST_OUTPUT_BEATS = 300
+# A host beat complete this many cycles before a hardware reset may still sit
+# in the output FIFO, which the reset empties.
+RESET_MARGIN = 64
+LOOK_AHEAD = 3000
 
 
 class Report:
@@ -62,7 +65,7 @@ def generate(options):
 
 
 # =============================================================================
-# Scoreboard
+# Scoreboard input
 # =============================================================================
 def read_runs(path):
     runs = []
@@ -133,21 +136,162 @@ def lock_frames(model, bits):
     return frames
 
 
+# =============================================================================
+# Decoder prediction
+# =============================================================================
+@dataclass
+class Expected:
+    lock: int
+    frame: int
+    position: int
+    data: np.ndarray
+    flag: int
+    cycle: int
+    optional: bool
+
+
+def row_completion_position():
+    """Frame-relative line position of the last bit of every frame row (both lanes)."""
+    coded = (np.arange(tx.BLOCK_ROWS_PER_FRAME) + 1) * tx.B * tx.N - 1
+    data = tx.PAD_END + 2 * coded + 1
+    return (data // tx.DATA_PER_BEAT) * rx.BEAT_W + tx.DATA_POSITIONS[data % tx.DATA_PER_BEAT]
+
+
+def predict(model, resets):
+    """Host beats of every lock from the framer model and the window model.
+
+    A beat is optional when the RTL may legitimately lose it: its last row is
+    read in a frame beat that the framer may drop at a loss of lock, or it is
+    complete shortly before a hardware reset empties the output FIFO.
+    """
+    events = []
+    lock = None
+    for out in model.beats:
+        if lock is not None and out.lock != lock:
+            events.append(("flush",))
+        events.append(("beat", out.first, out.lanes))
+        lock = out.lock
+    handovers = window.Window(siso.Engine(), window.DEFAULT_SCALES).run(events)
+
+    last_beat = {}
+    for number, out in enumerate(model.beats):
+        last_beat[out.lock] = number
+    by_lock = {}
+    for handover in handovers:
+        by_lock.setdefault(model.beats[handover.beat].lock, []).append(handover)
+
+    scrambler = tx.scrambler_sequence()
+    first_row, last_row = rx.host_beat_rows()
+    expected = []
+    for lock in sorted(by_lock):
+        rows = by_lock[lock]
+        if [row.row for row in rows] != list(range(len(rows))):
+            raise RuntimeError("lock %d: the window model hands over rows out of order" % lock)
+        info = np.empty((len(rows), rx.ROW_INFO_BITS), dtype=np.uint8)
+        for row in rows:
+            info[row.row, 0::2] = row.info[0]
+            info[row.row, 1::2] = row.info[1]
+        info = info.reshape(-1)
+        fail = np.array([row.fail for row in rows])
+        for frame in range(-(-len(rows) // tx.BLOCK_ROWS_PER_FRAME)):
+            base = frame * tx.BLOCK_ROWS_PER_FRAME
+            for position in range(tx.FRAME_HOST_BEATS):
+                last = base + last_row[position]
+                if last >= len(rows):
+                    break
+                start = base * rx.ROW_INFO_BITS + position * rx.BEAT_W
+                data = info[start:start + rx.BEAT_W] ^ scrambler[start - base * rx.ROW_INFO_BITS:][:rx.BEAT_W]
+                beat = rows[last].beat
+                out = model.beats[beat]
+                optional = out.optional or beat == last_beat[lock] or any(
+                    0 <= reset - out.cycle <= RESET_MARGIN for reset in resets)
+                expected.append(Expected(lock, frame, position, data,
+                                         int(fail[base + first_row[position]:last + 1].any()),
+                                         out.cycle, optional))
+    return expected
+
+
+# =============================================================================
+# Scoreboard
+# =============================================================================
+def match_in_order(report, expected, out_user, out_data):
+    """Pairs of (expected, received index), every required beat in order.
+
+    A received beat that differs from the next predicted one is looked up
+    further on, so that a run of missing beats is reported once and the
+    beats after it are still compared.
+    """
+    pairs = []
+    index = 0
+    missing = []
+    number = 0
+    while number < len(expected):
+        beat = expected[number]
+        if index >= len(out_data):
+            if not beat.optional:
+                missing.append(beat)
+            number += 1
+            continue
+        if not np.array_equal(out_data[index], beat.data):
+            later = next((k for k in range(number + 1, min(number + LOOK_AHEAD, len(expected)))
+                          if np.array_equal(out_data[index], expected[k].data)), None)
+            if later is not None or beat.optional:
+                skipped = expected[number:later] if later is not None else [beat]
+                missing += [item for item in skipped if not item.optional]
+                number = later if later is not None else number + 1
+                continue
+        pairs.append((expected[number], index))
+        index += 1
+        number += 1
+    for beat in missing[:10]:
+        report.check(False, "lock %d frame %d host beat %d, last row read with the line beat of cycle %d, not received" % (
+            beat.lock, beat.frame, beat.position, beat.cycle))
+    report.check(len(missing) <= 10, "%d predicted host beats not received" % len(missing))
+    report.check(index == len(out_data), "%d host beats received beyond the predicted ones" % (
+        len(out_data) - index))
+    return pairs
+
+
+def match_with_drops(report, expected, out_user, out_data):
+    """Pairs of (expected, received index), with the beats dropped in between."""
+    pairs = []
+    next_beat = 0
+    drops = 0
+    for index in range(len(out_data)):
+        skipped = 0
+        while next_beat < len(expected) and not np.array_equal(out_data[index],
+                                                              expected[next_beat].data):
+            skipped += int(not expected[next_beat].optional)
+            next_beat += 1
+        if not report.check(next_beat < len(expected),
+                            "host beat %d received matches no predicted beat" % index):
+            break
+        if skipped:
+            report.check(out_user[index] == 1, "host beat %d: first beat after %d dropped is not "
+                         "flagged" % (index, skipped))
+        else:
+            pairs.append((expected[next_beat], index))
+        drops += skipped
+        next_beat += 1
+    drops += sum(1 for beat in expected[next_beat:] if not beat.optional)
+    return pairs, drops
+
+
 def check(options):
     report = Report()
     source = np.load("rx_source.npz") if os.path.exists("rx_source.npz") else None
     runs = read_runs("rx_runs.txt")
+    resets = [cycle for kind, cycle in runs if kind == "reset"]
     out_cycle, out_user, out_data = read_host_rx("host_rx.hex")
     print("%d host RX beats, %d flagged" % (len(out_cycle), int(out_user.sum())))
 
     if options.mode == "loopback":
         _, host_cycles, host = read_host_file("host.hex")
         _, line_cycles, line_bits, _ = read_line_file("line.hex")
-        host_all = np.zeros((len(host) + 2 * tx.FRAME_HOST_BEATS, rx.BEAT_W), np.uint8)
+        frames_sent = -(-(len(host) + 2 * tx.FRAME_HOST_BEATS) // tx.FRAME_HOST_BEATS)
+        host_all = np.zeros((frames_sent * tx.FRAME_HOST_BEATS, rx.BEAT_W), np.uint8)
         host_all[:len(host)] = host
-        bits = tx.TxModel(-(-len(host_all) // tx.FRAME_HOST_BEATS)).run(
-            np.resize(host_all, (-(-len(host_all) // tx.FRAME_HOST_BEATS) * tx.FRAME_HOST_BEATS,
-                                 rx.BEAT_W)))
+        bits = tx.TxModel(frames_sent).run(host_all)
         stimulus_cycles, beats = line_cycles, rx.clean_llrs(line_bits)
         host_beats = host_all
     else:
@@ -160,127 +304,148 @@ def check(options):
     stimulus = stimulus_from(stimulus_cycles, beats, runs, end)
     model = rx.FramerModel(rx.FramerConfig()).run(stimulus)
     frames = lock_frames(model, bits)
-    print("model: %s, locks %s, TX frames %s" % (model.counts(), [l["cycle"] for l in model.locks],
-                                                 frames))
+    print("model: %s, locks in cycles %s, TX frames %s" % (
+        model.counts(), [lock["cycle"] for lock in model.locks], frames))
     report.check(len(model.locks) > 0, "the model never locks on the driven line")
+    for index, frame in enumerate(frames):
+        report.check(frame is not None, "lock %d: no TX frame matches its first frame" % index)
+    expected = predict(model, resets)
+    print("window model: %d host beats complete, %d optional, %d flagged" % (
+        len(expected), sum(beat.optional for beat in expected),
+        sum(beat.flag for beat in expected)))
 
-    # line beat cycles of every run segment, for the latency
-    segment_of_cycle = np.cumsum(np.diff(np.concatenate([[0], stimulus.run])) == 1)
-    last_position = rx.host_beat_last_position()
-    history = rx.history_flags()
+    if options.mode == "backpressure":
+        pairs, drops = match_with_drops(report, expected, out_user, out_data)
+        counted = None
+        with open("tb_results.txt") as handle:
+            for line in handle:
+                if line.startswith("fifo_drops"):
+                    counted = int(line.split()[1])
+        report.check(drops > 0, "no host beat was dropped under backpressure")
+        report.check(counted == drops, "CNT_FIFO_DROPS reads %s, %d beats were dropped" % (
+            counted, drops))
+        print("%d host beats dropped, CNT_FIFO_DROPS %s" % (drops, counted))
+    else:
+        pairs = match_in_order(report, expected, out_user, out_data)
 
-    ends = [e.cycle for e in model.events if e.kind in ("loss", "los") or
-            (e.kind == "flush" and e.cause == "stop")]
-    lock_cycles = [l["cycle"] for l in model.locks]
-    latencies = {}
-    resumed = []
-    for index, lock in enumerate(model.locks):
-        frame = frames[index]
-        if not report.check(frame is not None, "lock %d: no TX frame matches its first frame" % index):
-            continue
-        until = min([c for c in ends if c >= lock["cycle"]], default=end)
-        later = lock_cycles[index + 1] if index + 1 < len(lock_cycles) else None
-        mine = (out_cycle > lock["cycle"] + FIRST_OUTPUT_BEATS) & \
-            ((out_cycle <= later + FIRST_OUTPUT_BEATS) if later is not None else True)
-        picked = np.flatnonzero(mine)
-        segment = segment_of_cycle[lock["cycle"]]
-        beat_cycles = stimulus_cycles[segment_of_cycle[stimulus_cycles] == segment]
+    # data and flags against the model, data against the transmitter
+    clean = options.mode != "awgn" and not (options.mode == "latency")
+    unflagged_wrong = 0
+    for beat, index in pairs:
+        where = "lock %d frame %d host beat %d (cycle %d)" % (
+            beat.lock, beat.frame, beat.position, out_cycle[index])
+        differ = int((out_data[index] != beat.data).sum())
+        report.check(differ == 0, "%s: %d bits differ from the decoder model" % (where, differ))
+        report.check(out_user[index] == beat.flag, "%s: tuser %d, model %d" % (
+            where, out_user[index], beat.flag))
+        frame = frames[beat.lock]
+        sent = None if frame is None else (frame + beat.frame) * tx.FRAME_HOST_BEATS + beat.position
+        if sent is not None and sent < len(host_beats) and not out_user[index]:
+            wrong = int((out_data[index] != host_beats[sent]).sum())
+            unflagged_wrong += int(wrong > 0)
+            if clean:
+                report.check(wrong == 0, "%s: %d wrong bits without tuser on an error-free line" % (
+                    where, wrong))
+    print("%d beats compared with the model, %d unflagged beats differ from the transmitted ones" % (
+        len(pairs), unflagged_wrong))
 
-        expected_index = 0
-        for number in picked:
-            if options.mode == "backpressure":
-                while expected_index < len(host_beats) - frame * 999 and not np.array_equal(
-                        out_data[number], host_beats[frame * 999 + expected_index]):
-                    expected_index += 1
-                skipped = expected_index > 0 and number > picked[0] and \
-                    expected_index != previous + 1
-                if skipped:
-                    report.check(out_user[number] == 1,
-                                 "lock %d host beat %d: first beat after a drop is not flagged" % (
-                                     index, expected_index))
-                previous = expected_index
-            k = expected_index
-            if frame * 999 + k >= len(host_beats):
-                report.check(False, "lock %d: host beat %d beyond the transmitted ones" % (index, k))
-                break
-            wanted = host_beats[frame * 999 + k]
-            correct = np.array_equal(out_data[number], wanted)
-            flag = int(out_user[number])
-            in_history = k < tx.FRAME_HOST_BEATS and history[k]
-            report.check(correct or flag, "lock %d host beat %d: wrong data without tuser (%d bits)" % (
-                index, k, int((out_data[number] != wanted).sum())))
-            if options.mode in ("clean", "loopback", "throughput", "latency", "reset",
-                                "backpressure"):
-                report.check(correct, "lock %d host beat %d: %d wrong bits on an error-free line" % (
-                    index, k, int((out_data[number] != wanted).sum())))
-                if options.mode != "backpressure":
-                    report.check(flag == int(in_history), "lock %d host beat %d: tuser %d, expected %d" % (
-                        index, k, flag, int(in_history)))
-            if correct and not flag and not resumed:
-                resumed.append(out_cycle[number])
-            if correct:
-                frame_index, position = divmod(k, tx.FRAME_HOST_BEATS)
-                stream = lock["position"] + frame_index * rx.FRAME_POSITIONS + last_position[position]
-                line_beat = stream // rx.BEAT_W
-                if line_beat < len(beat_cycles):
-                    latency = int(out_cycle[number] - beat_cycles[line_beat])
-                    latencies.setdefault(position, set()).add(latency)
-                    report.check(latency <= LATENCY_LIMIT, "lock %d host beat %d: latency %d cycles" % (
-                        index, k, latency))
-            expected_index += 1
-
-        # completeness: beats whose last bit came 512 cycles before the end
-        due = 0
-        for k in range(0, 40 * tx.FRAME_HOST_BEATS):
-            frame_index, position = divmod(k, tx.FRAME_HOST_BEATS)
-            stream = lock["position"] + frame_index * rx.FRAME_POSITIONS + last_position[position]
-            line_beat = stream // rx.BEAT_W
-            if line_beat >= len(beat_cycles) or beat_cycles[line_beat] + LATENCY_LIMIT >= until:
-                break
-            due = k + 1
-        if options.mode != "backpressure":
-            report.check(len(picked) >= due, "lock %d: %d host beats received, %d due" % (
-                index, len(picked), due))
-        print("lock %d: TX frame %d, %d host beats received, %d due" % (index, frame, len(picked), due))
-
-    if latencies:
-        values = sorted(set().union(*latencies.values()))
-        print("latency from the line beat of the last bit: %d to %d cycles" % (values[0], values[-1]))
-        if options.mode == "latency":
-            spread = [p for p, v in latencies.items() if len(v) > 1]
-            report.check(not spread, "latency differs between frames for %d host beat positions" % len(spread))
-            report.check(len(values) == 1, "latency is not one fixed number of cycles (%d values)" % len(values))
+    measure_latency(report, options, model, stimulus, stimulus_cycles, pairs, out_cycle)
 
     if options.mode == "recovery":
-        impairment = options.impairment_cycle
-        if impairment is None:
-            impairment = int(stimulus_cycles[min(options.impairment_beat, len(stimulus_cycles) - 1)])
-        after = [c for c in out_cycle[(out_cycle > impairment)]]
-        clean_after = [int(out_cycle[i]) for i in range(len(out_cycle)) if out_cycle[i] > impairment
-                       and not out_user[i]]
+        impairment = int(stimulus_cycles[min(options.impairment_beat, len(stimulus_cycles) - 1)])
+        relocks = [lock["cycle"] for lock in model.locks if lock["cycle"] > impairment]
         first_clean = None
-        for i in range(len(out_cycle)):
-            if out_cycle[i] > impairment + LATENCY_LIMIT and not out_user[i]:
-                first_clean = int(out_cycle[i])
+        for beat, index in pairs:
+            if out_cycle[index] > impairment and model.locks[beat.lock]["cycle"] > impairment and \
+                    not out_user[index]:
+                first_clean = int(out_cycle[index])
                 break
-        report.check(len(model.locks) >= 2, "no relock after the impairment")
+        report.check(bool(relocks), "no relock after the impairment")
         report.check(first_clean is not None and
                      first_clean - impairment <= RECOVERY_FRAMES * rx.FRAME_BEATS + LATENCY_LIMIT,
                      "clean output resumed %s cycles after the impairment" % (
                          None if first_clean is None else first_clean - impairment))
-        print("impairment in cycle %d, %d beats after it, %d unflagged" % (
-            impairment, len(after), len(clean_after)))
-
-    if options.mode == "backpressure":
-        drops = None
-        with open("tb_results.txt") as handle:
-            for line in handle:
-                if line.startswith("fifo_drops"):
-                    drops = int(line.split()[1])
-        report.check(drops is not None and drops > 0, "CNT_FIFO_DROPS reads %s under backpressure" % drops)
+        if relocks and first_clean is not None:
+            print("impairment in cycle %d: relock after %.2f frames, first unflagged host beat "
+                  "after %.2f frames" % (impairment, (relocks[0] - impairment) / rx.FRAME_BEATS,
+                                         (first_clean - impairment) / rx.FRAME_BEATS))
 
     print("%d checks, %d failed" % (report.checks, report.failures))
     return 0 if report.failures == 0 and report.checks > 0 else 1
+
+
+def measure_latency(report, options, model, stimulus, stimulus_cycles, pairs, out_cycle):
+    """Latency of every host beat received in order.
+
+    The limit holds only with the line valid in every cycle from the first
+    line beat of a host beat to its output. A position leaves a fixed number
+    of cycles after the frame beat that reads its last row, with or without
+    gaps, so with the line valid in every cycle its latency from the line
+    beat that completes that row is the same in every frame.
+    """
+    if options.mode == "backpressure":
+        return
+    segment_of_cycle = np.cumsum(np.diff(np.concatenate([[0], stimulus.run])) == 1)
+    taken = stimulus.run[stimulus_cycles] == 1
+    first_position, last_position = host_beat_positions()
+    row_position = row_completion_position()
+    _, last_row = rx.host_beat_rows()
+    first_latency, last_latency, row_latency = [], [], {}
+    steady = {}
+    for beat, index in pairs:
+        lock = model.locks[beat.lock]
+        segment = segment_of_cycle[lock["cycle"]]
+        beat_cycles = stimulus_cycles[taken & (segment_of_cycle[stimulus_cycles] == segment)]
+        base = lock["position"] + beat.frame * rx.FRAME_POSITIONS
+        first = (base + first_position[beat.position]) // rx.BEAT_W
+        last = (base + last_position[beat.position]) // rx.BEAT_W
+        row = (base + row_position[last_row[beat.position]]) // rx.BEAT_W
+        if max(first, last, row) >= len(beat_cycles):
+            continue
+        leave = int(out_cycle[index])
+        steady.setdefault(beat.position, set()).add(leave - beat.cycle)
+        if not stimulus.valid[beat_cycles[first]:leave + 1].all():
+            continue
+        first_latency.append(leave - int(beat_cycles[first]))
+        last_latency.append(leave - int(beat_cycles[last]))
+        row_latency.setdefault(beat.position, set()).add(leave - int(beat_cycles[row]))
+        report.check(first_latency[-1] <= LATENCY_LIMIT, "lock %d frame %d host beat %d: %d cycles "
+                     "from its first line beat" % (beat.lock, beat.frame, beat.position,
+                                                   first_latency[-1]))
+    if first_latency:
+        print("latency with the line valid in every cycle, %d host beats: from the first line beat "
+              "%d to %d cycles, from the last %d to %d cycles" % (
+                  len(first_latency), min(first_latency), max(first_latency), min(last_latency),
+                  max(last_latency)))
+        values = sorted(set().union(*row_latency.values()))
+        print("from the line beat completing the last row: %d to %d cycles" % (values[0], values[-1]))
+    spread = [p for p, v in row_latency.items() if len(v) > 1]
+    moving = [p for p, v in steady.items() if len(v) > 1]
+    print("host beat positions whose latency changes between frames: %d with the line valid in "
+          "every cycle, %d measured from the frame beat of the last row" % (len(spread), len(moving)))
+    report.check(not moving, "%d host beat positions leave a varying number of cycles after the "
+                 "frame beat that reads their last row" % len(moving))
+    if options.mode == "latency":
+        report.check(len(row_latency) > tx.FRAME_HOST_BEATS // 2,
+                     "only %d host beat positions measured with the line valid in every cycle" %
+                     len(row_latency))
+        report.check(not spread, "latency differs between frames for %d host beat positions" %
+                     len(spread))
+
+
+def host_beat_positions():
+    """Frame-relative line positions of the first and last bit of every host beat."""
+    info = np.arange(tx.FRAME_INFO_BITS)
+    lane = info % 2
+    m = info // 2
+    pair = m // tx.LANE_INFO_PER_PAIR
+    row = (m % tx.LANE_INFO_PER_PAIR) // tx.INFO_PER_ROW
+    column = m % tx.INFO_PER_ROW
+    coded = pair * tx.LANE_CODED_PER_PAIR + row * tx.N + column
+    data = tx.PAD_END + 2 * coded + lane
+    position = (data // tx.DATA_PER_BEAT) * rx.BEAT_W + tx.DATA_POSITIONS[data % tx.DATA_PER_BEAT]
+    position = position.reshape(tx.FRAME_HOST_BEATS, rx.BEAT_W)
+    return position.min(axis=1), position.max(axis=1)
 
 
 def main():
@@ -301,16 +466,6 @@ def main():
     options = parser.parse_args()
     if options.command == "gen":
         return generate(options)
-    if options.mode == "awgn":
-        try:
-            from yf_dec import window  # noqa: F401
-        except ImportError:
-            print("ERROR: the windowed decoder model yf_dec/window.py is not available, so data "
-                  "and tuser cannot be predicted")
-            return 1
-        print("ERROR: the windowed decoder model is present but not yet connected to this "
-              "scoreboard")
-        return 1
     return check(options)
 
 
