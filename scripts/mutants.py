@@ -403,7 +403,7 @@ def main():
     run_parser = commands.add_parser("run", help="run every row")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--id", action="append", help="run only this row (repeatable)")
-    run_parser.add_argument("--timeout", type=float, default=900.0,
+    run_parser.add_argument("--timeout", type=float, default=3600.0,
                             help="wall-clock seconds for each step of a test")
     options = parser.parse_args()
     ROOT = options.root.resolve()

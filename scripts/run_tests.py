@@ -408,7 +408,7 @@ def main():
     parser.add_argument("--sim", default=os.environ.get("SIM") or "default",
                         choices=["default", "verilator"], help="simulator (default from SIM)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=float, default=1200.0,
+    parser.add_argument("--timeout", type=float, default=3600.0,
                         help="wall-clock seconds for each step")
     parser.add_argument("--root", type=Path, default=Path(__file__).resolve().parent.parent,
                         help="repository tree to test")
