@@ -32,7 +32,11 @@ import time
 
 import numpy as np
 
-CASES = ("clean", "corrects", "threshold", "flush")
+CASES = ("clean", "corrects", "threshold", "flush", "burst")
+AUTO_CASES = CASES[:4]
+BURST_HALF = 6
+BURST_FIRST_ROW = 30
+BURST_ROW_STEP = 37
 ESN0_DB = dict(corrects=14.0, threshold=13.5, flush=14.0)
 FRAME_BEATS = 1190
 FRAME_ROWS = 288
@@ -65,6 +69,15 @@ def lane_llrs(channel, coded, case, rng):
         size = rng.integers(0, 16, coded.shape)
         size = np.where(coded == 1, np.maximum(size, 1), size)
         return np.where(coded == 0, size, -size).astype(np.int32)
+
+    if case == "burst":
+        # confident LLRs with bursts of wrong signs across block-row boundaries
+        size = rng.integers(4, 16, coded.shape)
+        llr = np.where(coded == 0, size, -size).astype(np.int32)
+        for row in range(BURST_FIRST_ROW, coded.shape[1] - 1, BURST_ROW_STEP):
+            llr[:, row, -1, -BURST_HALF:] *= -1
+            llr[:, row + 1, 0, :BURST_HALF] *= -1
+        return llr
 
     esn0_db = ESN0_DB[case]
     received = channel.transmit(coded[0], coded[1], esn0_db, rng)
@@ -127,7 +140,8 @@ def main():
 
     model = load_model()
     braid, _, siso, window, hexio = model
-    case = CASES[(arguments.seed - 1) % len(CASES)] if arguments.case == "auto" else arguments.case
+    case = AUTO_CASES[(arguments.seed - 1) % len(AUTO_CASES)] if arguments.case == "auto" \
+        else arguments.case
     rng = np.random.default_rng(arguments.seed)
     scales = tuple(int(value) for value in rng.integers(0, 32, 3)) if case == "clean" \
         else braid.DEFAULT_SCALES
@@ -170,7 +184,8 @@ def main():
 
     corrected = sum(row.ones + row.zeros for row in handovers)
     uncorrectable = sum(row.uncorrectable for row in handovers)
-    esn0 = f"{ESN0_DB[case]:.1f} dB" if case in ESN0_DB else "error-free"
+    esn0 = f"{ESN0_DB[case]:.1f} dB" if case in ESN0_DB else \
+        "bursts across row boundaries" if case == "burst" else "error-free"
     print(f"case {case} ({esn0}), seed {arguments.seed}, scales {scales}: {beats} beats, "
           f"{len(handovers)} rows, {len(failed)} failed after row 20, {corrected} corrected bits, "
           f"{uncorrectable} failing components, {channel_errors} channel bit errors in the coded "
