@@ -23,9 +23,10 @@ FIRST_FEC = tx.DATA_PER_BEAT - tx.PAD_END        # 160
 HISTORY_ROWS = tx.SPAN                           # rows R0 to R0+20 flagged
 ROW_INFO_BITS = 2 * tx.B * tx.INFO_PER_ROW       # 3552 information bits per row pair
 
-# The ingress path from the line to the decoder is allotted 6 cycles, so a
-# frame beat that completes fewer cycles than that before a loss is decided
-# may not have reached the decoder, and the framer drops it.
+# At the ports a flush may drop the frame beats that completed fewer than 6
+# cycles before the loss. The framer's own rule is exact (a beat not yet
+# presented when the loss is decided is dropped), and only its testbench can
+# apply it, because it needs the latencies of the design.
 LOSS_MARGIN = 6
 
 PILOT_POSITIONS = np.array([tx.SYMBOL_W * s + b for s in tx.PILOT_SYMBOLS for b in range(8)])
@@ -240,12 +241,13 @@ class FramerModel:
 
     def _end_lock(self, cause, cycle, line_beat):
         """Loss of lock or LOS with its flush. Beats of the lock that complete
-        in the last LOSS_MARGIN cycles before the deciding line beat may not
-        have been presented yet, so they are optional."""
+        in the last LOSS_MARGIN cycles before the deciding line beat are
+        optional at the ports."""
         self.locked = False
         kind = "los" if cause in ("pilot", "timeout") else "loss"
         self.events.append(Event(kind, cycle, cause))
         self.events.append(Event("flush", cycle, cause))
+        self.locks[self.lock_id].update(end=cause, end_cycle=cycle)
         for out in reversed(self.beats):
             if out.lock != self.lock_id:
                 break
@@ -349,6 +351,8 @@ class FramerModel:
             if not stimulus.run[cycle]:
                 if previous_run:
                     self.events.append(Event("flush", cycle, "stop"))
+                    if self.locked:
+                        self.locks[self.lock_id].update(end="stop", end_cycle=cycle)
                     self.locked = False
                     for out in reversed(self.beats):
                         if out.cycle <= cycle - LOSS_MARGIN:

@@ -18,9 +18,6 @@ from yf_model.hexio import bits_from_hex, read_host_file, read_line_file  # noqa
 
 LATENCY_LIMIT = 512
 RECOVERY_FRAMES = 4
-# A host beat complete this many cycles before a hardware reset may still sit
-# in the output FIFO, which the reset empties.
-RESET_MARGIN = 64
 LOOK_AHEAD = 3000
 
 
@@ -102,6 +99,11 @@ def read_host_rx(path):
     return np.array(cycles, dtype=np.int64), np.array(users, dtype=np.uint8), data
 
 
+def run_ends(runs):
+    """Cycles of the stops and hardware resets, in order, with their kind."""
+    return sorted((cycle, kind) for kind, cycle in runs if kind in ("stop", "reset"))
+
+
 def stimulus_from(cycles, beats, runs, end):
     run = np.zeros(end, dtype=np.uint8)
     state = 0
@@ -141,6 +143,7 @@ def lock_frames(model, bits):
 # =============================================================================
 @dataclass
 class Expected:
+    order: int
     lock: int
     frame: int
     position: int
@@ -148,6 +151,9 @@ class Expected:
     flag: int
     cycle: int
     optional: bool
+    end: int
+    end_kind: str
+    lost: bool = False
 
 
 def row_completion_position():
@@ -157,12 +163,12 @@ def row_completion_position():
     return (data // tx.DATA_PER_BEAT) * rx.BEAT_W + tx.DATA_POSITIONS[data % tx.DATA_PER_BEAT]
 
 
-def predict(model, resets):
+def predict(model, ends):
     """Host beats of every lock from the framer model and the window model.
 
-    A beat is optional when the RTL may legitimately lose it: its last row is
-    read in a frame beat that the framer may drop at a loss of lock, or it is
-    complete shortly before a hardware reset empties the output FIFO.
+    A beat is optional when its last row is read in a frame beat that the
+    framer may drop at a loss of lock. Every beat also carries the stop or
+    hardware reset that ends its run, which empties the output FIFO.
     """
     events = []
     lock = None
@@ -203,41 +209,43 @@ def predict(model, resets):
                 data = info[start:start + rx.BEAT_W] ^ scrambler[start - base * rx.ROW_INFO_BITS:][:rx.BEAT_W]
                 beat = rows[last].beat
                 out = model.beats[beat]
-                optional = out.optional or beat == last_beat[lock] or any(
-                    0 <= reset - out.cycle <= RESET_MARGIN for reset in resets)
-                expected.append(Expected(lock, frame, position, data,
+                optional = out.optional or beat == last_beat[lock]
+                end = next(((cycle, kind) for cycle, kind in ends if cycle > out.cycle),
+                           (None, None))
+                expected.append(Expected(len(expected), lock, frame, position, data,
                                          int(fail[base + first_row[position]:last + 1].any()),
-                                         out.cycle, optional))
+                                         out.cycle, optional, *end))
     return expected
 
 
 # =============================================================================
 # Scoreboard
 # =============================================================================
-def match_in_order(report, expected, out_user, out_data):
-    """Pairs of (expected, received index), every required beat in order.
+def match_in_order(report, expected, out_data, skippable):
+    """Pairs of (expected, received index) in order, and the skippable beats
+    left out. Every other beat left out is reported.
 
     A received beat that differs from the next predicted one is looked up
     further on, so that a run of missing beats is reported once and the
     beats after it are still compared.
     """
     pairs = []
+    skipped = []
     index = 0
     missing = []
     number = 0
     while number < len(expected):
         beat = expected[number]
         if index >= len(out_data):
-            if not beat.optional:
-                missing.append(beat)
+            (skipped if skippable(beat) else missing).append(beat)
             number += 1
             continue
         if not np.array_equal(out_data[index], beat.data):
             later = next((k for k in range(number + 1, min(number + LOOK_AHEAD, len(expected)))
                           if np.array_equal(out_data[index], expected[k].data)), None)
             if later is not None or beat.optional:
-                skipped = expected[number:later] if later is not None else [beat]
-                missing += [item for item in skipped if not item.optional]
+                for item in expected[number:later] if later is not None else [beat]:
+                    (skipped if skippable(item) else missing).append(item)
                 number = later if later is not None else number + 1
                 continue
         pairs.append((expected[number], index))
@@ -249,7 +257,66 @@ def match_in_order(report, expected, out_user, out_data):
     report.check(len(missing) <= 10, "%d predicted host beats not received" % len(missing))
     report.check(index == len(out_data), "%d host beats received beyond the predicted ones" % (
         len(out_data) - index))
-    return pairs
+    return pairs, skipped
+
+
+def mark_lost_at_end(expected, out_data, out_cycle):
+    """Mark the beats that a stop or a hardware reset may empty from the FIFO.
+
+    A host beat leaves a fixed number of cycles after the frame beat that
+    reads its last row, so with the host always ready the cycle in which it
+    is due is known from the same position in other frames. A beat due by
+    the logged stop cycle, or before the cycle of a reset, must be received.
+    Beats of a position that never left are due at an unknown cycle and may
+    be lost. Returns those positions.
+    """
+    pairs, _ = match_in_order(Report(), expected, out_data, lambda beat: True)
+    latency = {}
+    for beat, index in pairs:
+        leave = int(out_cycle[index]) - beat.cycle
+        latency[beat.position] = min(leave, latency.get(beat.position, leave))
+    for beat in expected:
+        if beat.end is not None:
+            last = beat.end if beat.end_kind == "stop" else beat.end - 1
+            beat.lost = beat.position not in latency or \
+                beat.cycle + latency[beat.position] > last
+    return {beat.position for beat in expected if beat.position not in latency}
+
+
+def check_stopped_output(report, runs, out_cycle):
+    """o_rx_tvalid may be high up to the cycle after the access phase of a
+    stop, which is the logged stop cycle, and never while i_rst_n is low."""
+    events = sorted((cycle, kind) for kind, cycle in runs)
+    times = np.array([cycle for cycle, _ in events], dtype=np.int64)
+    for index, cycle in enumerate(out_cycle):
+        at = int(np.searchsorted(times, cycle, side="right")) - 1
+        running = at >= 0 and (events[at][1] == "start" or
+                               (events[at][1] == "stop" and cycle == events[at][0]))
+        report.check(running, "host beat %d received in cycle %d while the receive direction "
+                     "is stopped or in reset" % (index, cycle))
+
+
+def check_lost_at_end(report, pairs, skipped, unknown):
+    """Beats lost at the end of a run must be the last ones of that run, so
+    every beat before a received one of the same run must have arrived."""
+    last_received = {}
+    for beat, _ in pairs:
+        if beat.end is not None:
+            last_received[beat.end] = max(beat.order, last_received.get(beat.end, -1))
+    lost = [beat for beat in skipped if not beat.optional]
+    for beat in lost:
+        report.check(beat.order > last_received.get(beat.end, -1),
+                     "lock %d frame %d host beat %d not received, but a later host beat of the "
+                     "run that ends with the %s in cycle %d was" % (
+                         beat.lock, beat.frame, beat.position, beat.end_kind, beat.end))
+    for end in sorted({beat.end for beat in lost}):
+        kind = next(beat.end_kind for beat in lost if beat.end == end)
+        print("%d host beats not transferred before the %s in cycle %d, emptied by it" % (
+            sum(beat.end == end for beat in lost), kind, end))
+    blind = sum(beat.position in unknown for beat in lost)
+    if blind:
+        print("%d of them hold a position that never left, so only their order is checked" %
+              blind)
 
 
 def match_with_drops(report, expected, out_user, out_data):
@@ -281,7 +348,6 @@ def check(options):
     report = Report()
     source = np.load("rx_source.npz") if os.path.exists("rx_source.npz") else None
     runs = read_runs("rx_runs.txt")
-    resets = [cycle for kind, cycle in runs if kind == "reset"]
     out_cycle, out_user, out_data = read_host_rx("host_rx.hex")
     print("%d host RX beats, %d flagged" % (len(out_cycle), int(out_user.sum())))
 
@@ -309,7 +375,7 @@ def check(options):
     report.check(len(model.locks) > 0, "the model never locks on the driven line")
     for index, frame in enumerate(frames):
         report.check(frame is not None, "lock %d: no TX frame matches its first frame" % index)
-    expected = predict(model, resets)
+    expected = predict(model, run_ends(runs))
     print("window model: %d host beats complete, %d optional, %d flagged" % (
         len(expected), sum(beat.optional for beat in expected),
         sum(beat.flag for beat in expected)))
@@ -326,7 +392,11 @@ def check(options):
             counted, drops))
         print("%d host beats dropped, CNT_FIFO_DROPS %s" % (drops, counted))
     else:
-        pairs = match_in_order(report, expected, out_user, out_data)
+        unknown = mark_lost_at_end(expected, out_data, out_cycle)
+        pairs, skipped = match_in_order(report, expected, out_data,
+                                        lambda beat: beat.optional or beat.lost)
+        check_lost_at_end(report, pairs, skipped, unknown)
+    check_stopped_output(report, runs, out_cycle)
 
     # data and flags against the model, data against the transmitter
     clean = options.mode != "awgn" and not (options.mode == "latency")

@@ -201,11 +201,14 @@ def write_files(out, config, stimulus, model, notes):
             else:
                 handle.write("%d 0\n" % run)
 
+    # Beats pending at a loss are judged by the testbench at o_flush, so only
+    # the margin before a stop is written as optional.
     lanes = rx.lane_words(np.stack([o.lanes for o in model.beats])) if model.beats else []
     with open(out / "expect_beats.hex", "w") as handle:
         for out_beat, word in zip(model.beats, lanes):
-            handle.write("%d %d %d %s\n" % (out_beat.cycle, int(out_beat.optional),
-                                            out_beat.first, word))
+            optional = out_beat.optional and model.locks[out_beat.lock].get("end") == "stop"
+            handle.write("%d %d %d %d %s\n" % (out_beat.cycle, int(optional), out_beat.first,
+                                               out_beat.lock, word))
 
     with open(out / "expect_events.txt", "w") as handle:
         for event in model.events:
@@ -217,13 +220,14 @@ def write_files(out, config, stimulus, model, notes):
     with open(out / "summary.txt", "w") as handle:
         for note in notes:
             handle.write(note + "\n")
-        handle.write("cycles %d, beats %d, expected out beats %d (%d optional)\n" % (
+        handle.write("cycles %d, beats %d, expected out beats %d (%d optional at a stop)\n" % (
             len(stimulus.run), len(stimulus.llr), len(model.beats),
-            sum(o.optional for o in model.beats)))
+            sum(o.optional and model.locks[o.lock].get("end") == "stop" for o in model.beats)))
         handle.write("events %s\n" % model.counts())
         for lock in model.locks:
-            handle.write("lock at stream position %d (offset %d) decided in cycle %d\n" % (
-                lock["position"], lock["offset"], lock["cycle"]))
+            handle.write("lock at stream position %d (offset %d) decided in cycle %d, ended by "
+                         "%s in cycle %s\n" % (lock["position"], lock["offset"], lock["cycle"],
+                                               lock.get("end"), lock.get("end_cycle")))
 
 
 def main():

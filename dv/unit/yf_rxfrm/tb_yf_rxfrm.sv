@@ -69,6 +69,7 @@ module tb_yf_rxfrm;
   int unsigned errors;
   int unsigned beats_matched;
   int unsigned optional_skipped;
+  int unsigned dropped_at_loss;
   int unsigned frame_events;
   int unsigned first_beats;
   int          los_total;
@@ -87,12 +88,14 @@ module tb_yf_rxfrm;
     longint        cycle;
     bit            optional;
     bit            first;
+    int            lock;
     brd_lane_llr_t llr;
   } expected_beat_t;
 
   expected_beat_t expected_beats[$];
   int unsigned    next_beat;
   longint         beat_latency;
+  int             current_lock;
 
   task automatic load_expected(input string path);
     int             file;
@@ -105,8 +108,9 @@ module tb_yf_rxfrm;
     while (!$feof(
         file
     )) begin
-      items = $fscanf(file, "%d %d %d %h\n", entry.cycle, optional, first, entry.llr);
-      if (items != 4) break;
+      items =
+          $fscanf(file, "%d %d %d %d %h\n", entry.cycle, optional, first, entry.lock, entry.llr);
+      if (items != 5) break;
       entry.optional = optional != 0;
       entry.first = first != 0;
       expected_beats.push_back(entry);
@@ -179,6 +183,7 @@ module tb_yf_rxfrm;
       end
       beats_matched++;
       first_beats += int'(expected_beats[index].first);
+      current_lock = expected_beats[index].lock;
       next_beat = index + 1;
     end else begin
       fail($sformatf(
@@ -192,6 +197,23 @@ module tb_yf_rxfrm;
                lane_llr, expected_beats[next_beat].llr
            )
            ));
+      next_beat++;
+    end
+  endtask
+
+  // A loss ends the lock at o_flush. Every beat of it due before the flush
+  // must have been presented, and the later ones are dropped.
+  task automatic drop_old_lock();
+    while (next_beat < expected_beats.size() && expected_beats[next_beat].lock == current_lock)
+    begin
+      checks++;
+      if (expected_beats[next_beat].cycle + beat_latency < now)
+        fail($sformatf(
+             "frame beat of line cycle %0d due in cycle %0d, before the loss, missing",
+             expected_beats[next_beat].cycle,
+             expected_beats[next_beat].cycle + beat_latency
+             ));
+      else dropped_at_loss++;
       next_beat++;
     end
   endtask
@@ -256,6 +278,7 @@ module tb_yf_rxfrm;
       return;
     end
     expected = event_queue[kind].pop_front();
+    if (kind == "flush" && expected.cause != "stop") drop_old_lock();
     key = latency_class(kind, expected.cause);
     latency = now - expected.cycle;
     if (!event_latency.exists(key)) begin
@@ -331,6 +354,8 @@ module tb_yf_rxfrm;
     errors = 0;
     beats_matched = 0;
     optional_skipped = 0;
+    dropped_at_loss = 0;
+    current_lock = -1;
     frame_events = 0;
     first_beats = 0;
     beat_latency = -1;
@@ -454,8 +479,9 @@ module tb_yf_rxfrm;
              ));
       end
     end
-    $display("%0d frame beats matched, %0d optional beats not sent, %0d checks", beats_matched,
-             optional_skipped, checks);
+    $display(
+        "%0d frame beats matched, %0d optional beats not sent, %0d dropped at a loss, %0d checks",
+        beats_matched, optional_skipped, dropped_at_loss, checks);
     foreach (event_seen[kind]) $display("%0d %s event(s)", event_seen[kind], kind);
     $display("o_frame_event pulsed %0d times for %0d first beats (not checked, no rule given)",
              frame_events, first_beats);
