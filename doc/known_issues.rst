@@ -36,22 +36,12 @@ issues in ``dv/tests/*.list`` carry the same reason there.
      - Stage 4 converts one eighth of each row before the last stage 3 front
        extrinsic of it is written. A scratch run with larger lags lowered the
        BER at 13.5 dB by about 13 percent. Not adopted.
-   * - ``rx_clean_loopback`` and ``rx_reset``
-     - A stop of the receive direction now empties the output FIFO
-       (interface section 9.4). The checker still expects the host beats
-       that were complete before the stop to leave, so both tests fail on
-       the beats lost at their final or mid-test stop. Every other check of
-       both tests passes.
    * - Recovery after LOS
      - ``rx_recovery_zero`` and ``rx_recovery_random`` pass, but their
        checker allows the frame beats of the last 6 cycles before a LOS to
        be dropped, and 4 host beats whose row left the decoder 5 cycles
        before the LOS are lost in them. Whether the egress drops them at the
        flush is not visible at the ports.
-   * - ``rxfrm_bit_slip_replace``
-     - The framer model still expects the old-lock frame beat that is
-       pending when a replacement is decided. The specification now drops
-       it, so the model, not the design, must change.
    * - Timing closure
      - Synthesis meets 1739 ps by its layout estimate and by the static
        timing of the netlist, but its own timing before buffer repair shows
