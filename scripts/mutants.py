@@ -9,7 +9,8 @@
 # A row is one deliberate fault in one line. It is only ever applied to a copy
 # of the source tree under build/mutants/<id>/, never to the product. A row
 # whose note starts with "waived:" may survive, and at most two rows may carry
-# such a waiver.
+# such a waiver. A row whose note starts with "equivalent:" may survive only if
+# the equivalence flow of Yosys proves the mutated module equal to the original.
 
 import argparse
 import concurrent.futures
@@ -341,6 +342,63 @@ def run_mutant(row, timeout):
     return row, status, reason
 
 
+def flat_sources(root, list_path):
+    """Source files of a .f list, with nested -F lists expanded."""
+    files = []
+    for raw in list_path.read_text().splitlines():
+        words = re.sub(r"(//|#).*$", "", raw).split()
+        if len(words) == 2 and words[0] in ("-F", "-f"):
+            files += flat_sources(root, (list_path.parent / words[1]).resolve())
+        elif len(words) == 1:
+            files.append((list_path.parent / words[0]).resolve())
+    return files
+
+
+EQUIVALENCE = """\
+read_slang --unroll-limit=1000000 -D SYNTHESIS {gold_files} --top {module}
+prep -top {module}
+rename {module} gold
+design -stash gold
+read_slang --unroll-limit=1000000 -D SYNTHESIS {gate_files} --top {module}
+prep -top {module}
+rename {module} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct
+equiv_simple
+equiv_status -assert
+"""
+
+
+def prove_equivalent(row, timeout):
+    """Formal equivalence of the mutated module with the original one."""
+    gold_root = BUILD / "baseline"
+    gate_root = BUILD / row["id"]
+    match = re.search(r"^\s*module\s+(\w+)", (gold_root / row["file"]).read_text(), re.MULTILINE)
+    if not match:
+        return False, "no module in the mutated file"
+    gold_files = flat_sources(gold_root, gold_root / "rtl" / "yf_top.f")
+    gate_files = flat_sources(gate_root, gate_root / "rtl" / "yf_top.f")
+    script = gate_root / "equivalence.ys"
+    script.write_text(EQUIVALENCE.format(
+        module=match.group(1), gold_files=" ".join(map(str, gold_files)),
+        gate_files=" ".join(map(str, gate_files))))
+    try:
+        process = subprocess.run(["yosys", "-q", "-l", str(gate_root / "equivalence.log"),
+                                  str(script)], capture_output=True, text=True,
+                                 timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+    except subprocess.TimeoutExpired:
+        return False, "equivalence check timed out"
+    log = (gate_root / "equivalence.log").read_text() if (gate_root / "equivalence.log").is_file() \
+        else ""
+    if process.returncode == 0 and "Equivalence successfully proven!" in log:
+        return True, f"proved equivalent to the original {match.group(1)}"
+    return False, "equivalence not proven"
+
+
 def run(options):
     rows = read_table()
     if not rows:
@@ -376,17 +434,22 @@ def run(options):
                 print(f"{'ERROR':<10}{row['id']}  {row['unit']}  {row['test']}: {broken[row['test']]}")
         for future in concurrent.futures.as_completed(futures):
             row, status, reason = future.result()
+            if status == "survived" and row["note"].startswith("equivalent:"):
+                proved, why = prove_equivalent(row, options.timeout)
+                status, reason = ("equivalent", why) if proved else ("survived", why)
             outcomes.append((row, status, reason))
             print(f"{status.upper():<10}{row['id']}  {row['unit']:<12}{row['kind']:<9}"
                   f"{row['file']}:{row['line']}  {row['test']}: {reason}", flush=True)
 
     killed = sum(status == "killed" for _, status, _ in outcomes)
+    equivalent = sum(status == "equivalent" for _, status, _ in outcomes)
     waived_survivors = [row for row, status, _ in outcomes
                         if status == "survived" and row["note"].startswith("waived:")]
-    failed = len(outcomes) - killed - len(waived_survivors)
+    failed = len(outcomes) - killed - equivalent - len(waived_survivors)
     for row in waived_survivors:
         print(f"waived    {row['id']}  {row['note']}")
-    print(f"mutants: {killed} killed, {failed} not killed, {len(waived_survivors)} waived")
+    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {failed} not killed, "
+          f"{len(waived_survivors)} waived")
     return 0 if failed == 0 else 1
 
 
