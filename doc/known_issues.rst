@@ -81,6 +81,15 @@ issues in ``dv/tests/*.list`` carry the same reason there.
    * - Layout and equivalence
      - ``make pnr`` does not exist yet. No layout or equivalence check has
        been run.
+   * - Mutants
+     - 26 rows for nine units. Two rows were dropped because lint refuses
+       the index past the array that they create. ``m022`` is waived as
+       equivalent (its register is always loaded before it is read), and
+       ``m008``, ``m013``, ``m027`` and ``m028`` survive as equivalent and
+       are proved so by the Yosys equivalence flow in ``make mutants``. The
+       proofs of ``m027`` and ``m028`` read the whole window lane and take
+       tens of minutes. The drawing labels more rows control than datapath
+       (18 to 10 before the drop), short of the half-and-half split.
    * - CI run time
      - The full design makes Verilator lint take several minutes and each
        top-level receive simulation one to five minutes, so ``make check``
