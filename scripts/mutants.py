@@ -339,16 +339,19 @@ def run_mutant(row, timeout):
     status, reason = verdict(results)
     if status in ("killed", "survived") and not compiled:
         return row, "error", "the test does not compile the mutated file"
+    if status == "survived" and row["note"].startswith("equivalent:"):
+        proved, why = prove_equivalent(row, timeout)
+        status, reason = ("equivalent", why) if proved else ("survived", why)
     return row, status, reason
 
 
-def flat_sources(root, list_path):
+def flat_sources(list_path):
     """Source files of a .f list, with nested -F lists expanded."""
     files = []
     for raw in list_path.read_text().splitlines():
         words = re.sub(r"(//|#).*$", "", raw).split()
         if len(words) == 2 and words[0] in ("-F", "-f"):
-            files += flat_sources(root, (list_path.parent / words[1]).resolve())
+            files += flat_sources((list_path.parent / words[1]).resolve())
         elif len(words) == 1:
             files.append((list_path.parent / words[0]).resolve())
     return files
@@ -380,8 +383,8 @@ def prove_equivalent(row, timeout):
     match = re.search(r"^\s*module\s+(\w+)", (gold_root / row["file"]).read_text(), re.MULTILINE)
     if not match:
         return False, "no module in the mutated file"
-    gold_files = flat_sources(gold_root, gold_root / "rtl" / "yf_top.f")
-    gate_files = flat_sources(gate_root, gate_root / "rtl" / "yf_top.f")
+    gold_files = flat_sources(gold_root / "rtl" / "yf_top.f")
+    gate_files = flat_sources(gate_root / "rtl" / "yf_top.f")
     script = gate_root / "equivalence.ys"
     script.write_text(EQUIVALENCE.format(
         module=match.group(1), gold_files=" ".join(map(str, gold_files)),
@@ -434,9 +437,6 @@ def run(options):
                 print(f"{'ERROR':<10}{row['id']}  {row['unit']}  {row['test']}: {broken[row['test']]}")
         for future in concurrent.futures.as_completed(futures):
             row, status, reason = future.result()
-            if status == "survived" and row["note"].startswith("equivalent:"):
-                proved, why = prove_equivalent(row, options.timeout)
-                status, reason = ("equivalent", why) if proved else ("survived", why)
             outcomes.append((row, status, reason))
             print(f"{status.upper():<10}{row['id']}  {row['unit']:<12}{row['kind']:<9}"
                   f"{row['file']}:{row['line']}  {row['test']}: {reason}", flush=True)
