@@ -64,7 +64,9 @@ yet.
      - Every host beat holding bits of rows R0 to R0+20 after a reset or
        relock (staircase, the first block) is flagged by row index.
      - ``rx_recovery_slip`` at the top level. ``brd_dec`` and the model check
-       that rows 0 to 20 of every lock are flagged.
+       that rows 0 to 20 of every lock are flagged. ``brd_dec_relock`` checks
+       that after a flush the decoder again takes zero, certain history, on a
+       relock to a transmitter that restarted.
    * - 5
      - Loss of signal delivered as zero LLRs decodes to an all-zero codeword,
        which passes every check and leaves unflagged.
@@ -109,7 +111,11 @@ yet.
        to the later stage (interface section 9.7).
      - The exact-schedule model applies masked hard writes in slot order and
        ``test_window`` checks two directed cases of it. ``brd_dec`` compares
-       the window with that model.
+       the window with that model. ``brd_dec_overwrite`` builds the case at
+       several places in both lanes, checks in the model that stage 4
+       rejects the stale column after stage 5 corrected it and that the
+       correction stays, and compares the decoder with the model bit for
+       bit.
    * - 10
      - Every window bank needs a read and a write per beat, which the
        one-port macros of the kit cannot give, and the flow has one clock.
