@@ -96,26 +96,53 @@ module yf_fifo #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // The proofs read these too, so each property is one expression.
+  logic [  PTR_W:0] read_plus_count;
+  logic [PTR_W-1:0] write_ptr_expected;
+
+  assign read_plus_count = (PTR_W + 1)'(read_ptr_r) + (PTR_W + 1)'(count_r);
+  assign write_ptr_expected = (read_plus_count >= (PTR_W + 1)'(DEPTH)) ?
+      PTR_W'(read_plus_count - (PTR_W + 1)'(DEPTH)) : PTR_W'(read_plus_count);
+
   a_push_not_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !o_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_push || !o_full)
   else $error("yf_fifo: push while full");
 
   a_pop_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop || !o_empty)
   else $error("yf_fifo: pop while empty");
 
-  a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_clear, i_push, i_pop}))
-  else $error("yf_fifo: unknown clear, push or pop");
-
-  if (DEPTH == 0) begin : g_depth
-    $error("yf_fifo: DEPTH must be at least 1");
-  end
+  a_pointer_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_ptr_r == write_ptr_expected)
+  else
+    $error(
+        "yf_fifo: write pointer %0d is not %0d entries ahead of read pointer %0d",
+        write_ptr_r,
+        count_r,
+        read_ptr_r
+    );
 
   if (2 ** COUNT_W > DEPTH + 1) begin : g_count
     a_count_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT)
     else $error("yf_fifo: count past depth");
+  end
+
+  if (2 ** PTR_W > DEPTH) begin : g_pointer
+    a_pointers_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        write_ptr_r <= LAST_SLOT && read_ptr_r <= LAST_SLOT)
+    else $error("yf_fifo: pointer past the last slot");
+  end
+
+`ifndef FORMAL
+  a_controls_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_clear, i_push, i_pop}))
+  else $error("yf_fifo: unknown clear, push or pop");
+`endif
+
+  if (DEPTH == 0) begin : g_depth
+    $error("yf_fifo: DEPTH must be at least 1");
   end
 `endif
 

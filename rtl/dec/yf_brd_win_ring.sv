@@ -63,6 +63,72 @@ module yf_brd_win_ring #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // The proofs read every property outside the FORMAL guard, so each is one
+  // expression and uses no integer shadow count.
+  localparam int unsigned CLASS_W = (CLASSES > 1) ? $clog2(CLASSES) : 1;
+  localparam int unsigned INDEX_W = $clog2(ROWS + OFFSET + 2);
+
+  logic [CLASS_W-1:0] class_index;
+  logic [INDEX_W-1:0] history_sum;
+  logic               history_aligned;
+
+  always_comb begin
+    class_index = '0;
+    for (int unsigned k = 0; k < CLASSES; k++) begin
+      if (class_r[k]) begin
+        class_index |= CLASS_W'(k);
+      end
+    end
+  end
+
+  // ring position plus history lead, a multiple of ROWS while in history
+  assign history_sum = INDEX_W'(addr_r) * INDEX_W'(CLASSES) + INDEX_W'(class_index) +
+      INDEX_W'(lead_r);
+
+  always_comb begin
+    history_aligned = 1'b0;
+    for (int unsigned k = 0; k * ROWS < ROWS + OFFSET + 2; k++) begin
+      if (history_sum == INDEX_W'(k * ROWS)) begin
+        history_aligned = 1'b1;
+      end
+    end
+  end
+
+  if (ROWS % CLASSES != 0) begin : g_shape
+    $error("yf_brd_win_ring: ROWS must be a multiple of CLASSES");
+  end
+
+  a_class_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      class_r != '0 && (class_r & (class_r - 1'b1)) == '0)
+  else $error("yf_brd_win_ring: class not one-hot");
+
+  if (2 ** ADDR_W > DEPTH) begin : g_addr
+    a_addr_in_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) addr_r <= LAST_ADDR)
+    else $error("yf_brd_win_ring: address %0d past the ring", addr_r);
+  end
+
+  if (2 ** LEAD_W > OFFSET + 2) begin : g_lead
+    a_lead_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_r <= FIRST_LEAD)
+    else $error("yf_brd_win_ring: history lead %0d above its start", lead_r);
+  end
+
+  a_lead_counts_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      !i_rst_n || i_clear
+  ) || lead_r <= $past(
+      lead_r
+  ))
+  else $error("yf_brd_win_ring: history lead grew without a clear");
+
+  a_history_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_r == '0 || history_aligned)
+  else $error("yf_brd_win_ring: history row -%0d not at its ring position", lead_r);
+
+  // exact row against a free-running count, simulation only
+`ifndef FORMAL
   int slot_shadow;
 
   always_ff @(posedge i_clk) begin
@@ -77,14 +143,6 @@ module yf_brd_win_ring #(
     return unsigned'(((row % int'(ROWS)) + int'(ROWS)) % int'(ROWS));
   endfunction
 
-  if (ROWS % CLASSES != 0) begin : g_shape
-    $error("yf_brd_win_ring: ROWS must be a multiple of CLASSES");
-  end
-
-  a_class_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(class_r))
-  else $error("yf_brd_win_ring: class not one-hot");
-
   a_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (class_r == CLASSES'(1) << (ring_pos(
       slot_shadow - int'(OFFSET)
@@ -97,6 +155,7 @@ module yf_brd_win_ring #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_history == (slot_shadow < int'(OFFSET)))
   else $error("yf_brd_win_ring: history flag differs from row %0d", slot_shadow - int'(OFFSET));
+`endif
 `endif
 
 endmodule
