@@ -228,12 +228,22 @@ Batch ``k`` is presented in beat ``1 + k`` and its result is valid
 the latency given, and a shorter engine is padded with beat-enabled delay
 registers. A longer one breaks the schedule.
 
+Engine registers move only in a beat. The soft engine's pipeline runs on a
+clock gated by its beat enable (``yf_clk_gate``), because the enable would
+otherwise reach about 28,000 registers of each engine. The word decoder uses
+register enables.
+
 Each bank is read at most once per slot, so its read data stays on the macro
 outputs until the next slot and feeds all four batches without input block
 registers. The batch select is combinational from the macro outputs to the
-engine input registers. If that path cannot meet the 1739 ps cycle, the
-window cannot simply add a register, because the hard round trip would grow
-to 12 beats and section 6.2 no longer holds.
+engine input registers. A register added in the window would grow the hard
+round trip to 12 beats, and section 6.2 would no longer hold.
+
+The stage 4 path from the macro outputs holds the class select, the
+conversion sum and the batch select. The word decoder therefore registers its
+input word ahead of the syndrome trees, and its outputs have no register. The
+window's result registers take the place of that output register, so the
+decoder keeps its latency of 6 beats and the schedule is unchanged.
 
 5.2 Parameters
 --------------

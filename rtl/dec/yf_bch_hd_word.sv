@@ -51,15 +51,45 @@ module yf_bch_hd_word #(
   localparam syndrome_mask_t S3_MASKS = syndrome_masks(3);
 
   // ===========================================================================
-  // Stage 1: syndromes and parity
+  // Input register and word delay
+  // ===========================================================================
+  // The word is registered ahead of the syndrome trees, because its source is
+  // the window's operand select and conversion in the same cycle. Stage s
+  // holds the word that entered s+1 enabled cycles ago.
+  localparam int unsigned DELAY = CORE_LATENCY + 1;
+
+  logic [DELAY:0]        delay_valid_r;
+  logic [DELAY:0][N-1:0] delay_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_valid_r <= '0;
+    end else if (i_enable) begin
+      delay_valid_r <= {delay_valid_r[DELAY-1:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable && i_valid) begin
+      delay_word_r[0] <= i_word;
+    end
+    for (int unsigned s = 1; s <= DELAY; s++) begin
+      if (i_enable && delay_valid_r[s-1]) begin
+        delay_word_r[s] <= delay_word_r[s-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: syndromes and parity
   // ===========================================================================
   logic [M-1:0] s1_nxt;
   logic [M-1:0] s3_nxt;
 
   always_comb begin
     for (int unsigned j = 0; j < M; j++) begin
-      s1_nxt[j] = ^(i_word & S1_MASKS[j]);
-      s3_nxt[j] = ^(i_word & S3_MASKS[j]);
+      s1_nxt[j] = ^(delay_word_r[0] & S1_MASKS[j]);
+      s3_nxt[j] = ^(delay_word_r[0] & S3_MASKS[j]);
     end
   end
 
@@ -72,15 +102,15 @@ module yf_bch_hd_word #(
     if (!i_rst_n) begin
       syndrome_valid_r <= 1'b0;
     end else if (i_enable) begin
-      syndrome_valid_r <= i_valid;
+      syndrome_valid_r <= delay_valid_r[0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_enable && i_valid) begin
+    if (i_enable && delay_valid_r[0]) begin
       syndrome_s1_r     <= s1_nxt;
       syndrome_s3_r     <= s3_nxt;
-      syndrome_parity_r <= ^i_word;
+      syndrome_parity_r <= ^delay_word_r[0];
     end
   end
 
@@ -114,34 +144,10 @@ module yf_bch_hd_word #(
   );
 
   // ===========================================================================
-  // Word delay
+  // Position decode and correction
   // ===========================================================================
-  // Stage s holds the word that entered s+1 enabled cycles ago.
-  logic [CORE_LATENCY:0]        delay_valid_r;
-  logic [CORE_LATENCY:0][N-1:0] delay_word_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      delay_valid_r <= '0;
-    end else if (i_enable) begin
-      delay_valid_r <= {delay_valid_r[CORE_LATENCY-1:0], i_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_enable && i_valid) begin
-      delay_word_r[0] <= i_word;
-    end
-    for (int unsigned s = 1; s <= CORE_LATENCY; s++) begin
-      if (i_enable && delay_valid_r[s-1]) begin
-        delay_word_r[s] <= delay_word_r[s-1];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Stage 6: position decode and correction
-  // ===========================================================================
+  // The outputs are left without a register, whose place is the input
+  // register above. The user captures them in the cycle of o_valid.
   logic [N-1:0] mask_nxt;
 
   always_comb begin
@@ -156,47 +162,20 @@ module yf_bch_hd_word #(
     mask_nxt[EXT] = core_flip_ext;
   end
 
-  logic         out_valid_r;
-  logic [N-1:0] out_word_r;
-  logic [N-1:0] out_mask_r;
-  logic         out_fail_r;
-  logic [  1:0] out_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-    end else if (i_enable) begin
-      out_valid_r <= core_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_enable && core_valid) begin
-      out_word_r  <= delay_word_r[CORE_LATENCY] ^ mask_nxt;
-      out_mask_r  <= mask_nxt;
-      out_fail_r  <= core_fail;
-      out_count_r <= core_count;
-    end
-  end
-
-  assign o_valid        = out_valid_r;
-  assign o_word         = out_word_r;
-  assign o_correct_mask = out_mask_r;
-  assign o_fail         = out_fail_r;
-  assign o_count        = out_count_r;
+  assign o_valid        = core_valid;
+  assign o_word         = delay_word_r[DELAY] ^ mask_nxt;
+  assign o_correct_mask = mask_nxt;
+  assign o_fail         = core_fail;
+  assign o_count        = core_count;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
   // received word as it stood at the output, for the correction check
-  logic [N-1:0] check_word_r;
+  logic [N-1:0] check_word;
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable && core_valid) begin
-      check_word_r <= delay_word_r[CORE_LATENCY];
-    end
-  end
+  assign check_word = delay_word_r[DELAY];
 
   // input valid delayed by LATENCY enabled cycles
   logic [LATENCY-1:0] valid_history_r;
@@ -214,8 +193,7 @@ module yf_bch_hd_word #(
   else $error("yf_bch_hd_word: output valid off the latency");
 
   a_delay_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      core_valid == delay_valid_r[CORE_LATENCY])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) core_valid == delay_valid_r[DELAY])
   else $error("yf_bch_hd_word: word delay and solver out of step");
 
   a_mask_weight :
@@ -237,7 +215,7 @@ module yf_bch_hd_word #(
 
   a_word_corrected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_valid || o_word == (check_word_r ^ o_correct_mask))
+      !o_valid || o_word == (check_word ^ o_correct_mask))
   else $error("yf_bch_hd_word: output word is not the input with the mask applied");
 
   // X checks, simulation only

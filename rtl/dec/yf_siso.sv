@@ -37,14 +37,29 @@ module yf_siso
   typedef logic [GAIN_W-1:0] gain_t;
 
   // ===========================================================================
+  // Clock gate
+  // ===========================================================================
+  // The pipeline runs on a gated clock instead of register enables, because
+  // the enable would otherwise reach about 28,000 registers. The gate is open
+  // in reset so that the valid pipeline clears.
+  logic engine_clk;
+
+  yf_clk_gate u_clk_gate (
+      .i_clk        (i_clk),
+      .i_enable     (i_enable || !i_rst_n),
+      .i_test_enable(1'b0),
+      .o_clk        (engine_clk)
+  );
+
+  // ===========================================================================
   // Valid pipeline
   // ===========================================================================
   logic [LATENCY:1] valid_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge engine_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-    end else if (i_enable) begin
+    end else begin
       valid_r <= {valid_r[LATENCY-1:1], i_valid};
     end
   end
@@ -59,13 +74,11 @@ module yf_siso
   logic     [  POSITIONS-1:0] history_r;
   logic     [EXT_SCALE_W-1:0] scale_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      channel_r   <= i_channel;
-      extrinsic_r <= i_extrinsic;
-      history_r   <= i_history;
-      scale_r     <= i_scale;
-    end
+  always_ff @(posedge engine_clk) begin
+    channel_r   <= i_channel;
+    extrinsic_r <= i_extrinsic;
+    history_r   <= i_history;
+    scale_r     <= i_scale;
   end
 
   // ===========================================================================
@@ -98,13 +111,11 @@ module yf_siso
   logic     [POSITIONS-1:0] apriori_negative_r;
   logic     [POSITIONS-1:0] history_2_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      channel_2_r        <= channel_nxt;
-      apriori_r          <= apriori_nxt;
-      apriori_negative_r <= apriori_negative_nxt;
-      history_2_r        <= history_r;
-    end
+  always_ff @(posedge engine_clk) begin
+    channel_2_r        <= channel_nxt;
+    apriori_r          <= apriori_nxt;
+    apriori_negative_r <= apriori_negative_nxt;
+    history_2_r        <= history_r;
   end
 
   // ===========================================================================
@@ -140,11 +151,9 @@ module yf_siso
   logic [STAGE_LIST:STAGE_SOFT][POSITIONS-1:0] hard_r;
   rho_t [STAGE_CORE:STAGE_SOFT][POSITIONS-1:0] rho_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      hard_r <= {hard_r[STAGE_LIST-1:STAGE_SOFT], hard_nxt};
-      rho_r  <= {rho_r[STAGE_CORE-1:STAGE_SOFT], rho_nxt};
-    end
+  always_ff @(posedge engine_clk) begin
+    hard_r <= {hard_r[STAGE_LIST-1:STAGE_SOFT], hard_nxt};
+    rho_r  <= {rho_r[STAGE_CORE-1:STAGE_SOFT], rho_nxt};
   end
 
   // ===========================================================================
@@ -155,10 +164,10 @@ module yf_siso
   pattern_mask_t                pattern_parity;
 
   yf_siso_lrp u_lrp (
-      .i_clk     (i_clk),
+      .i_clk     (engine_clk),
       .i_rst_n   (i_rst_n),
       .i_valid   (valid_r[STAGE_LRP]),
-      .i_enable  (i_enable),
+      .i_enable  (1'b1),
       .i_rho     (rho_r[STAGE_SOFT]),
       .i_hard    (hard_r[STAGE_SOFT]),
       .o_lrp     (lrp),
@@ -181,9 +190,9 @@ module yf_siso
         .M   (BRD_GF_M),
         .POLY(BRD_GF_POLY)
     ) u_core (
-        .i_clk      (i_clk),
+        .i_clk      (engine_clk),
         .i_rst_n    (i_rst_n),
-        .i_enable   (i_enable),
+        .i_enable   (1'b1),
         .i_valid    (valid_r[STAGE_LRP]),
         .i_s1       (pattern_syndrome[k][SYN_W-1:BRD_GF_M]),
         .i_s3       (pattern_syndrome[k][BRD_GF_M-1:0]),
@@ -236,14 +245,12 @@ module yf_siso
   metric_t [HOLD-1:0][PATTERNS-1:0] lrp_sum_r;
   metric_t [HOLD-1:0][PATTERNS-1:0] lrp_sum_last_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      lrp_r          <= {lrp_r[HOLD-2:0], lrp};
-      lrp_exp_r      <= {lrp_exp_r[HOLD-2:0], lrp_exp_nxt};
-      lrp_last_r     <= {lrp_last_r[HOLD-2:0], lrp_last_nxt};
-      lrp_sum_r      <= {lrp_sum_r[HOLD-2:0], lrp_sum_nxt};
-      lrp_sum_last_r <= {lrp_sum_last_r[HOLD-2:0], lrp_sum_last_nxt};
-    end
+  always_ff @(posedge engine_clk) begin
+    lrp_r          <= {lrp_r[HOLD-2:0], lrp};
+    lrp_exp_r      <= {lrp_exp_r[HOLD-2:0], lrp_exp_nxt};
+    lrp_last_r     <= {lrp_last_r[HOLD-2:0], lrp_last_nxt};
+    lrp_sum_r      <= {lrp_sum_r[HOLD-2:0], lrp_sum_nxt};
+    lrp_sum_last_r <= {lrp_sum_last_r[HOLD-2:0], lrp_sum_last_nxt};
   end
 
   // ===========================================================================
@@ -254,10 +261,10 @@ module yf_siso
   entry_t        [ ENTRIES-1:0] entry;
 
   yf_siso_metric u_metric (
-      .i_clk         (i_clk),
+      .i_clk         (engine_clk),
       .i_rst_n       (i_rst_n),
       .i_valid       (valid_r[STAGE_CORE]),
-      .i_enable      (i_enable),
+      .i_enable      (1'b1),
       .i_ok          (~core_fail),
       .i_fix_valid   (fix_valid),
       .i_fix_exp     (fix_exp),
@@ -283,10 +290,10 @@ module yf_siso
   ext_t [ENTRIES-1:0] list_extrinsic;
 
   yf_siso_compete u_compete (
-      .i_clk      (i_clk),
+      .i_clk      (engine_clk),
       .i_rst_n    (i_rst_n),
       .i_valid    (valid_r[STAGE_CORE+1]),
-      .i_enable   (i_enable),
+      .i_enable   (1'b1),
       .i_ok       (accepted),
       .i_metric   (metric),
       .i_entry    (entry),
@@ -328,11 +335,9 @@ module yf_siso
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      o_extrinsic <= extrinsic_nxt;
-      o_decoded   <= decoded;
-    end
+  always_ff @(posedge engine_clk) begin
+    o_extrinsic <= extrinsic_nxt;
+    o_decoded   <= decoded;
   end
 
   // ===========================================================================
