@@ -29,7 +29,65 @@ include tools/synth.mk
 
 .PHONY: check lint test elab mutants formal schedule ber ber-window synth clean
 
-check: lint test elab mutants formal schedule
+# =============================================================================
+# Full check
+# =============================================================================
+# Lint, elaboration, proofs and the schedule check run beside the tests, and
+# the mutants follow the tests because both use every core. Each target
+# writes its own log under build/check/, which is printed whole once all
+# have ended, so that their output never interleaves. The mutants are not
+# run when the tests fail, and that counts as a failure of the mutants.
+# The tests leave 6 GB free while they start runs, because Verilator lint
+# grows to about 5 GB beside them.
+CHECK_BESIDE    := lint elab formal schedule
+CHECK_CHAIN     := test mutants
+CHECK_ORDER     := lint test elab mutants formal schedule
+CHECK_DIR       := $(BUILD)/check
+CHECK_TEST_ARGS ?= --memory-headroom-gb 6
+DRY_RUN         := $(findstring n,$(firstword -$(MAKEFLAGS)))
+
+# A dry run (make -n check) lists the commands of each target in turn.
+ifneq ($(DRY_RUN),)
+check:
+	@echo "check: $(CHECK_BESIDE) beside $(CHECK_CHAIN) in turn, logs in $(CHECK_DIR)/"
+	@for target in $(CHECK_ORDER); do \
+	  echo "==== make $$target"; $(MAKE) --no-print-directory $$target; done
+else
+check:
+	@mkdir -p $(CHECK_DIR); rm -f $(CHECK_DIR)/*.log $(CHECK_DIR)/*.status; \
+	run_target() { \
+	  local target=$$1 start=$$SECONDS result=PASS; \
+	  $(MAKE) --no-print-directory $$target TEST_ARGS="$(TEST_ARGS) $(CHECK_TEST_ARGS)" \
+	    > $(CHECK_DIR)/$$target.log 2>&1 || result=FAIL; \
+	  echo "$$result $$((SECONDS - start))" > $(CHECK_DIR)/$$target.status; \
+	  echo "check: $$target $$result after $$((SECONDS - start)) s"; \
+	}; \
+	started=$$SECONDS; \
+	for target in $(CHECK_BESIDE); do run_target $$target & done; \
+	for target in $(CHECK_CHAIN); do \
+	  if [[ -f $(CHECK_DIR)/test.status && $$(cut -d' ' -f1 $(CHECK_DIR)/test.status) != PASS ]]; then \
+	    echo "not run because make test failed" > $(CHECK_DIR)/$$target.log; \
+	    echo "FAIL 0" > $(CHECK_DIR)/$$target.status; \
+	    echo "check: $$target FAIL, not run because make test failed"; \
+	  else \
+	    run_target $$target; \
+	  fi; \
+	done; \
+	wait; \
+	failed=0; \
+	for target in $(CHECK_ORDER); do \
+	  echo; echo "==== make $$target ($(CHECK_DIR)/$$target.log)"; \
+	  cat $(CHECK_DIR)/$$target.log 2> /dev/null || echo "no log"; \
+	done; \
+	echo; echo "==== summary"; \
+	for target in $(CHECK_ORDER); do \
+	  read -r result seconds < $(CHECK_DIR)/$$target.status 2> /dev/null || result=FAIL seconds=-; \
+	  printf '%-5s %-10s %6s s\n' $$result $$target $$seconds; \
+	  [[ $$result == PASS ]] || failed=$$((failed + 1)); \
+	done; \
+	echo "check: $$failed of $(words $(CHECK_ORDER)) targets failed, wall time $$((SECONDS - started)) s"; \
+	(( failed == 0 ))
+endif
 
 # =============================================================================
 # Lint
