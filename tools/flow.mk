@@ -6,7 +6,8 @@
 # Simulation
 # =============================================================================
 # Templates for scripts/run_tests.py, which fills in the fields per test and
-# seed. The compile-only pass tells a build error from a failing test.
+# seed. The compile-only pass runs only after a run that failed without its
+# pass line, to tell a build error from a failing test.
 SIM_TOOL := poppy
 
 YF_SIM_BUILD       := $(SIM_TOOL) sim -f {files} --top {top} --lint-only
