@@ -266,9 +266,16 @@ first block row of the frame. Lane information bit ``m`` lands in row
 Every lane emits its rows in order, each row from column 0 to column 127.
 Lane coded bit ``n`` of a frame is therefore column ``n mod 128`` of row
 ``floor((n mod 4096) / 128)`` of block pair ``floor(n / 4096)``. FEC data bit
-``f`` of a frame is lane coded bit ``floor(f/2)`` of lane ``f mod 2``.
-Every frame holds 144 block pairs, so a frame starts on an even block row of
-both lanes.
+``f`` of a frame is lane coded bit ``floor(f/2)`` of lane
+``(f xor floor(f/2)) mod 2``, so lane coded bit ``n`` of lane ``l`` is FEC
+data bit ``2*n + (l xor (n mod 2))``. Every frame holds 144 block pairs, so a
+frame starts on an even block row of both lanes.
+
+The FEC data of a frame starts at data bit 832, and every beat holds 992 data
+bits, so FEC data bit ``f`` is bit ``f mod 8`` of its symbol (section 2.3).
+Lane 0 therefore carries the I sign and the Q amplitude bits of both
+polarizations, and lane 1 the I amplitude and the Q sign bits. Both lanes see
+the same share of the less reliable amplitude bits.
 
 4.4 Start of the code
 ---------------------
@@ -321,6 +328,10 @@ the first cycle in which it no longer holds. ``o_line_tx_valid`` rises within
 every cycle, and is low from the cycle after the stop. A stop discards every beat and every
 host beat inside the transmit direction. A start begins a new frame, a new
 scrambler sequence and a new code from block row 0.
+
+The transmit direction takes ``CTRL.MODE`` at its start, and
+``STATUS.TX_MODE`` gives the mode on the line. A change of ``CTRL.MODE``
+while it runs has no effect on the line until the next start.
 
 6.3 Latency
 -----------
@@ -472,6 +483,10 @@ n     Counter                  Count
 7     ``CNT_TX_UNDERRUNS``     counted underrun beats (6.1)
 ====  =======================  ==================================================================
 
+A frame start is counted in ``CNT_RX_FRAMES`` when it completes a lock, and
+when it is checked while locked and does not end the lock, whether its FAW
+matched or missed.
+
 Software reads the counters through a snapshot. Writing 1 to
 ``CNT_CTRL.SNAPSHOT`` (bit 0) copies every counter into its snapshot
 register, and the counter registers of section 7.1 return the snapshot.
@@ -543,7 +558,8 @@ start, and ``ALIGN.LOSS_COUNT`` misses in a row declare loss of lock. The
 search keeps running while locked, and a candidate at another position that
 reaches ``ALIGN.LOCK_COUNT`` matches in a row replaces the locked position
 with a loss of lock and a lock in the same cycle. A candidate survives a loss
-of lock by FAW misses and is dropped by LOS.
+of lock by FAW misses and is dropped by LOS, by a stop and by a change of
+``CTRL.MODE``.
 
 Decoding starts with the frame whose FAW completed the lock, and its block
 row 0 is row ``R0`` of the decoder (section 9.5).
@@ -670,6 +686,8 @@ Two decodes write one bit in one beat      later stage wins (section 9.7)
 
 The release does not yet contain the staircase mode, the signal degrade and
 signal fail alarms of section 9.8 or the error injector. ``CTRL.MODE`` is
-stored and read back, but a value of 1 selects no staircase code. The ``SD``
+stored and read back, but a value of 1 selects no staircase code. Both
+directions then keep to the braided code, and the receiver searches for
+braided frames of 1190 beats. The ``SD``
 and ``SF`` interrupt causes read as 0, and the alarms have no threshold or
 interval registers.

@@ -31,8 +31,8 @@ WORKERS = 6
 # points: first Es/N0 grid; batches: (least, most) rounds of one job per worker
 # at a point; errors: a point stops once it has this many and the least rounds
 MODES = {
-    "quick": dict(points=(13.45, 13.5, 13.55), batches=(1, 2), errors=200),
-    "full": dict(points=(13.4, 13.45, 13.5, 13.55), batches=(2, 6), errors=2000),
+    "quick": dict(points=(13.0, 13.05, 13.1), batches=(1, 2), errors=200),
+    "full": dict(points=(12.95, 13.0, 13.05, 13.1), batches=(2, 6), errors=2000),
 }
 STEP_DB = 0.05
 MAX_EXTEND = 4
@@ -151,8 +151,8 @@ def main():
         f"llr step {engine.step} nat, beta {engine.beta}, fail value {engine.fail_value}, "
         f"soft input +-{engine.sum_max}, extrinsic +-{engine.ext_max}, "
         f"float {'unbounded' if arguments.float_unbounded else 'bounded'}, exact log-MAP LLRs")
-    log("errors are split into lane 0 (sign bits) and lane 1 (amplitude bits); rows counts "
-        "block rows of a lane with at least one error")
+    log("errors are split into lane 0 and lane 1, each with half sign and half amplitude bits; "
+        "rows counts block rows of a lane with at least one error")
 
     results = {}
     with Pool(arguments.workers) as pool:

@@ -57,9 +57,7 @@ def trial(esn0_db, engine, scales, seed, schedule):
     lanes = braid.split_lanes(info)
     coded = braid.encode(lanes)
 
-    # lane 0 carries the sign bit and lane 1 the amplitude bit of a dimension
-    received = channel.transmit(coded[:, 0], coded[:, 1], esn0_db, rng)
-    llr = np.stack(channel.llr(received, esn0_db), axis=1)
+    llr = channel.lane_llrs(coded, esn0_db, rng)
     if engine.fixed:
         llr = channel.quantise(llr, engine.step)
 

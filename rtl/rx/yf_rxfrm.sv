@@ -364,14 +364,14 @@ module yf_rxfrm
   // ===========================================================================
   // Lane split
   // ===========================================================================
-  // Beat 0 of a frame carries FEC data bits 0 to 159 in data bits 832 to 991.
+  // Lanes swap on odd bit pairs as in the framer. Beat 0 starts at data bit 832.
   brd_lane_llr_t lane_llr_r;
 
   for (genvar l = 0; l < BRD_LANES; l++) begin : g_lane
     for (genvar j = 0; j < BRD_LANE_BEAT_W; j++) begin : g_llr
-      localparam int unsigned LINE = data_line(2 * j + l);
+      localparam int unsigned LINE = data_line(2 * j + (l ^ (j % 2)));
       if (j < BRD_LANE_FIRST_W) begin : g_both
-        localparam int unsigned FIRST_LINE = data_line(PAD_END + 2 * j + l);
+        localparam int unsigned FIRST_LINE = data_line(PAD_END + 2 * j + (l ^ (j % 2)));
         always_ff @(posedge i_clk) begin
           lane_llr_r[l][j] <= slot_3_r.first ? aligned[FIRST_LINE] : aligned[LINE];
         end

@@ -218,17 +218,17 @@ module yf_txfrm
   logic  [DATA_PER_BEAT-1:0] data_bits;
   beat_t                     line_bits;
 
-  // lane interleave and frame header
+  // Lanes swap on odd bit pairs, so each lane gets half of the sign bits.
   always_comb begin
     for (int d = 0; d < DATA_PER_BEAT; d++) begin
-      data_bits[d] = lane_bits[d%BRD_LANES][d/BRD_LANES];
+      data_bits[d] = lane_bits[(d^(d/2))%2][d/2];
     end
 
     if (first_beat_r) begin
       data_bits[FAW_W-1:0]             = FAW;
       data_bits[FEC_FIRST_BIT-1:FAW_W] = '0;
       for (int f = 0; f < BRD_FIRST_FEC_W; f++) begin
-        data_bits[FEC_FIRST_BIT+f] = lane_bits[f%BRD_LANES][f/BRD_LANES];
+        data_bits[FEC_FIRST_BIT+f] = lane_bits[(f^(f/2))%2][f/2];
       end
     end
   end

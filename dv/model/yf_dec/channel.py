@@ -44,3 +44,18 @@ def llr(received, esn0_db):
 def quantise(value, step):
     """Five-bit LLR, value/step rounded to nearest, clipped to +-15."""
     return np.clip(np.rint(value / step), -LLR_MAX, LLR_MAX).astype(np.int32)
+
+
+def lane_llrs(coded, esn0_db, rng):
+    """Exact LLRs of coded lane rows [..., lane, R, r, c] sent on the line.
+
+    Lane coded bit n of both lanes shares one dimension, with lane n mod 2 on
+    the sign bit and the other lane on the amplitude bit. Every row has an
+    even length, so the column alone gives n mod 2.
+    """
+    lane_0 = coded[..., 0, :, :, :]
+    lane_1 = coded[..., 1, :, :, :]
+    odd = (np.arange(coded.shape[-1]) & 1).astype(bool)
+    received = transmit(np.where(odd, lane_1, lane_0), np.where(odd, lane_0, lane_1), esn0_db, rng)
+    sign, amplitude = llr(received, esn0_db)
+    return np.stack([np.where(odd, amplitude, sign), np.where(odd, sign, amplitude)], axis=-4)

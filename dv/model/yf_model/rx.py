@@ -308,8 +308,7 @@ class FramerModel:
         data = self.stream[start + tx.DATA_POSITIONS]
         fec = data[tx.PAD_END:] if index == 0 else data
         lanes = np.zeros((2, LANE_BEAT), dtype=np.int8)
-        lanes[0, :len(fec) // 2] = fec[0::2]
-        lanes[1, :len(fec) // 2] = fec[1::2]
+        lanes[:, :len(fec) // 2] = tx.lanes_from_fec(fec)
         self.beats.append(OutBeat(cycle, int(index == 0), lanes, self.lock_id, index))
 
         pilots = self.stream[start + PILOT_POSITIONS]
@@ -450,6 +449,6 @@ def host_beat_last_position():
     row = (m % tx.LANE_INFO_PER_PAIR) // tx.INFO_PER_ROW
     column = m % tx.INFO_PER_ROW
     coded = pair * tx.LANE_CODED_PER_PAIR + row * tx.N + column
-    data = tx.PAD_END + 2 * coded + lane
+    data = tx.PAD_END + tx.fec_position(lane, coded)
     position = (data // tx.DATA_PER_BEAT) * BEAT_W + tx.DATA_POSITIONS[data % tx.DATA_PER_BEAT]
     return position.reshape(tx.FRAME_HOST_BEATS, BEAT_W).max(axis=1)

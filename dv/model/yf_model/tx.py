@@ -176,17 +176,33 @@ def info_from_lanes(lanes):
     return info
 
 
+def fec_position(lane, coded_bit):
+    """FEC data bit that carries lane coded bit n of a lane."""
+    coded_bit = np.asarray(coded_bit)
+    return 2 * coded_bit + (lane ^ (coded_bit & 1))
+
+
 def fec_from_lanes(coded):
-    """(LANES, 288, 16, 128) coded rows to the FEC data bits of a frame."""
+    """Coded bits (LANES, ...) of both lanes to FEC data bits.
+
+    The first bit of each lane must be an even lane coded bit, as at every
+    frame and beat start.
+    """
     flat = coded.reshape(LANES, -1)
     fec = np.empty(flat.shape[1] * LANES, dtype=flat.dtype)
-    fec[0::2] = flat[0]
-    fec[1::2] = flat[1]
+    for lane in range(LANES):
+        fec[fec_position(lane, np.arange(flat.shape[1]))] = flat[lane]
     return fec
 
 
 def lanes_from_fec(fec):
-    return np.stack([fec[0::2], fec[1::2]]).reshape(LANES, BLOCK_ROWS_PER_FRAME, B, N)
+    """FEC data bits that start on an even lane coded bit to (LANES, count / 2)."""
+    count = len(fec) // LANES
+    return np.stack([fec[fec_position(lane, np.arange(count))] for lane in range(LANES)])
+
+
+def lane_rows_from_fec(fec):
+    return lanes_from_fec(fec).reshape(LANES, BLOCK_ROWS_PER_FRAME, B, N)
 
 
 def line_from_data(data):
@@ -263,7 +279,7 @@ def host_from_line(line):
     for f in range(frames):
         for source, out, descramble in ((padded, host, True), (known, mask, False)):
             beats = source[f * FRAME_BEATS:(f + 1) * FRAME_BEATS]
-            lanes = lanes_from_fec(data_from_line(beats)[PAD_END:])
+            lanes = lane_rows_from_fec(data_from_line(beats)[PAD_END:])
             info = info_from_lanes(lanes[..., :INFO_PER_ROW])
             if descramble:
                 info = info ^ scrambler_sequence()
@@ -278,7 +294,7 @@ def lane_arrays_from_line(line):
     complete = []
     for f in range(frames):
         beats = slice(f * FRAME_BEATS, (f + 1) * FRAME_BEATS)
-        arrays.append(lanes_from_fec(data_from_line(padded[beats])[PAD_END:]))
-        mask = lanes_from_fec(data_from_line(known[beats])[PAD_END:])
+        arrays.append(lane_rows_from_fec(data_from_line(padded[beats])[PAD_END:]))
+        mask = lane_rows_from_fec(data_from_line(known[beats])[PAD_END:])
         complete.append(mask.reshape(LANES, BLOCK_ROWS_PER_FRAME, -1).all(axis=(0, 2)))
     return np.concatenate(arrays, axis=1), np.concatenate(complete)
