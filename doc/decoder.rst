@@ -293,11 +293,11 @@ property of section 3.7, and decode an error-free braided stream.
 
 Random information bits are split into the two lanes and encoded as in
 interface section 4, from zero history. Frames, pilots and the scrambler are
-left out, because they do not change the BER. FEC data bits ``2n`` and
-``2n+1`` fall on the sign and the amplitude bit of one dimension (interface
-sections 2.3 and 3.1). Lane coded bit ``n`` of lane 0 is therefore the sign
-bit and the same bit of lane 1 the amplitude bit of one 4-PAM dimension with
-the level ``(1 - 2*sign) * (3 - 2*amplitude)``.
+left out, because they do not change the BER. Lane coded bit ``n`` of both
+lanes falls on one 4-PAM dimension with the level
+``(1 - 2*sign) * (3 - 2*amplitude)``. Lane ``n mod 2`` supplies its sign bit
+and the other lane its amplitude bit (interface section 4.3), so each lane
+carries as many sign bits as amplitude bits.
 
 The noise is white Gaussian with variance ``N0/2`` per dimension, and Es is
 the mean energy of one polarization symbol (10 for these levels). The LLRs
@@ -337,8 +337,10 @@ variant is run, because the limit is then not checked.
 7.3 Design choices
 ------------------
 
-The settings were chosen on the fixed-point model, one setting changed at a
-time from the chosen set (LLR step 0.5 nat, ``BETA`` 4, failure value 0,
+The settings were chosen on the fixed-point model with an earlier lane
+assignment, in which lane 0 carried every sign bit and lane 1 every amplitude
+bit. These runs have not been repeated with the assignment of section 7.1. The
+settings were changed one at a time from the chosen set (LLR step 0.5 nat, ``BETA`` 4, failure value 0,
 scale values 8, 10 and 12, ``sat31``, ``sat15``). Every row was run as
 ``python3 dv/model/yf_ber.py --quick --variants fixed`` with the option
 shown, which simulated 157,794,048 bits per row (three points of 52,598,016

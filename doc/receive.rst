@@ -37,9 +37,10 @@ Signal                 Type                  Meaning
 ``o_flush``            logic                 one-cycle pulse, discard all rows
 =====================  ====================  ========================================
 
-``o_lane_llr[l][j]`` is the LLR of FEC data bit ``f0 + 2*j + l`` of the frame,
-where ``f0`` is the first FEC data bit of the beat (section 3.2 of the
-interface specification). Beat 0 of a frame carries 80 LLRs per lane in
+``o_lane_llr[l][j]`` is the LLR of FEC data bit ``f0 + 2*j + (l xor (j mod 2))``
+of the frame, where ``f0`` is the first FEC data bit of the beat (section 3.2
+of the interface specification). ``f0`` is a multiple of 4, so this follows
+the lane rule of section 4.3 of the interface specification. Beat 0 of a frame carries 80 LLRs per lane in
 ``j`` = 0 to 79 and every other beat 496. Entries beyond them are zero.
 
 ``o_beat`` is high only while locked, for every beat of every frame from the

@@ -753,6 +753,243 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // rx_counters: receive counters and interrupt causes against the model
+  // ===========================================================================
+  // Snapshots and cause reads go to the results file with the cycle of their
+  // access phase, and rx_check.py compares them with the model. The clear
+  // falls inside a line outage, after its LOS and before the line returns,
+  // where the model has no event.
+  localparam logic [31:0] INT_ALL = (32'h1 << INT_CAUSES) - 1;
+
+  task automatic log_counters(input string label, input logic [31:0] control);
+    logic  [31:0] low;
+    logic  [31:0] high;
+    string        line;
+
+    u_apb.write(REG_CNT_CTRL, control);
+    line = $sformatf("counters %s %0d %0d", label, u_apb.access_cycle, control[1]);
+    for (int n = 0; n < COUNTERS; n++) begin
+      u_apb.read(REG_CNT_BASE + APB_ADDR_W'(8 * n), low);
+      u_apb.read(REG_CNT_BASE + APB_ADDR_W'(8 * n + 4), high);
+      check(high[31:16] == '0, $sformatf("counter %0d: high word bits 31:16 are not zero", n));
+      line = {line, $sformatf(" %0d", {high[15:0], low})};
+    end
+    $fdisplay(results, "%s", line);
+  endtask
+
+  task automatic log_causes(input string label);
+    logic [31:0] status;
+    u_apb.read(REG_INT_STATUS, status);
+    $fdisplay(results, "interrupts %s %0d %0d %0d", label, u_apb.access_cycle, status, irq);
+  endtask
+
+  task automatic clear_causes();
+    u_apb.write(REG_INT_STATUS, INT_ALL);
+    $fdisplay(results, "int_clear %0d", u_apb.access_cycle);
+  endtask
+
+  task automatic test_rx_counters();
+    int unsigned clear_delay;
+
+    clear_delay = 420;
+    void'($value$plusargs("RX_CLEAR_DELAY=%d", clear_delay));
+    rx_test = 1'b1;
+    runs = $fopen("rx_runs.txt", "w");
+    u_line_rx.open_files();
+    reg_write(REG_INT_ENABLE, INT_ALL);
+    fork
+      begin
+        @(posedge clk iff irq === 1'b1);
+        $fdisplay(results, "irq_rise %0d", cycle);
+      end
+    join_none
+    rx_start(CTRL_RX_RUN);
+    u_line_rx.enable = 1'b1;
+
+    // snapshot with clear in the outage
+    while (u_line_rx.idle_left == 0 && !u_line_rx.done) @(posedge clk);
+    check(!u_line_rx.done, "the line ended without an outage");
+    wait_cycles(clear_delay);
+    log_causes("outage");
+    log_counters("outage", CNT_CLEAR);
+    clear_causes();
+    log_causes("outage_cleared");
+
+    // counts since the clear, then zero on the idle line
+    while (!u_line_rx.done) @(posedge clk);
+    wait_rx_idle(1000);
+    log_causes("end");
+    log_counters("end", CNT_SNAPSHOT);
+    log_counters("end_repeat", CNT_CLEAR);
+    log_counters("idle", CNT_SNAPSHOT);
+    clear_causes();
+    log_causes("end_cleared");
+
+    rx_stop(0);
+    wait_rx_idle(100);
+    $display("line RX: %0d beats driven; host RX: %0d beats, %0d flagged, %0d stall cycles",
+             u_line_rx.beats_driven, u_host_rx.received, u_host_rx.flagged, u_host_rx.stall_cycles);
+    check(u_host_rx.received > 0, "no host RX beat received");
+    $fclose(runs);
+  endtask
+
+  // ===========================================================================
+  // rx_mode_switch: CTRL.MODE changes in mid frame
+  // ===========================================================================
+  localparam logic [31:0] CTRL_MODE_ONE = 32'h1 << CTRL_MODE;
+  localparam logic [31:0] INT_RX_ALL = (32'h1 << INT_RX_LOCK) | (32'h1 << INT_RX_LOCK_LOSS) |
+      (32'h1 << INT_RX_LOS);
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOCK_LOSSES_LO = REG_CNT_BASE + 8 * CNT_LOCK_LOSSES;
+
+  task automatic log_status();
+    logic [31:0] data;
+    reg_read(REG_STATUS, data);
+    $fdisplay(results, "status %0d 0x%0h", u_apb.access_cycle, data);
+  endtask
+
+  task automatic wait_rx_locked(input int limit);
+    logic [31:0] data;
+    int          polls = 0;
+    do begin
+      wait_cycles(16);
+      reg_read(REG_STATUS, data);
+      polls++;
+    end while (!data[STATUS_RX_LOCKED] && polls < limit);
+    check(data[STATUS_RX_LOCKED], $sformatf("no lock within %0d polls of STATUS", limit));
+    $fdisplay(results, "status %0d 0x%0h", u_apb.access_cycle, data);
+  endtask
+
+  task automatic test_rx_mode_switch();
+    logic   [31:0] ctrl_value;
+    logic   [31:0] data;
+    logic   [31:0] high;
+    longint        snapshot_cycle;
+
+    rx_test = 1'b1;
+    runs = $fopen("rx_runs.txt", "w");
+    u_line_rx.open_files();
+    rx_start(CTRL_RX_RUN);
+    u_line_rx.enable = 1'b1;
+
+    for (int change = 0; change < 2; change++) begin
+      wait_rx_locked(400);
+      u_apb.write(REG_INT_STATUS, INT_RX_ALL);
+      $fdisplay(results, "int_clear %0d", u_apb.access_cycle);
+
+      // A lock is reached at a frame start, so this lands in mid frame.
+      wait_cycles(BRD_FRAME_BEATS + 400 + $urandom_range(0, 390));
+      log_status();
+      ctrl_value = change == 0 ? CTRL_RX_RUN | CTRL_MODE_ONE : CTRL_RX_RUN;
+      fork
+        u_apb.write(REG_CTRL, ctrl_value);
+        begin
+          while (!(apb_psel && apb_penable)) @(posedge clk);
+          check(line_rx_valid === 1'b1, "no line beat in the access phase of the mode change");
+          @(posedge clk);
+          check(line_rx_valid === 1'b1, "no line beat in the cycle after the mode change");
+        end
+      join
+      rx_log("mode", u_apb.access_cycle + 1);
+      reg_expect("CTRL after the mode change", REG_CTRL, ctrl_value);
+      wait_cycles(16);
+      log_status();
+
+      wait_rx_locked(400);
+      wait_cycles(BRD_FRAME_BEATS);
+      reg_read(REG_INT_STATUS, data);
+      $fdisplay(results, "int_status %0d 0x%0h", u_apb.access_cycle, data);
+    end
+
+    while (!u_line_rx.done) @(posedge clk);
+    wait_rx_idle(1000);
+    u_apb.write(REG_CNT_CTRL, CNT_SNAPSHOT);
+    snapshot_cycle = u_apb.access_cycle;
+    reg_read(ADDR_LOCK_LOSSES_LO, data);
+    reg_read(ADDR_LOCK_LOSSES_LO + 4, high);
+    check(high == 0, "CNT_LOCK_LOSSES_HI is not zero");
+    $fdisplay(results, "lock_losses %0d %0d", snapshot_cycle, data);
+    rx_stop(0);
+    wait_rx_idle(100);
+    $display("line RX: %0d beats driven; host RX: %0d beats, %0d flagged", u_line_rx.beats_driven,
+             u_host_rx.received, u_host_rx.flagged);
+    check(u_host_rx.received > 0, "no host RX beat received");
+    $fclose(runs);
+  endtask
+
+  // ===========================================================================
+  // reset_domains: each soft reset alone with both directions in traffic
+  // ===========================================================================
+  localparam logic [31:0] CTRL_BOTH = CTRL_TX_RUN | CTRL_RX_RUN;
+
+  task automatic test_reset_domains();
+    longint underruns;
+    int     tx_low;
+
+    rx_test = 1'b1;
+    runs = $fopen("rx_runs.txt", "w");
+    u_line_rx.open_files();
+    u_host.enable = 1'b1;
+    tx_start(CTRL_BOTH);
+    rx_log("start", u_apb.access_cycle + 1);
+    u_line_rx.enable = 1'b1;
+    wait_cycles(3 * BRD_FRAME_BEATS + $urandom_range(0, 400));
+
+    // TX soft reset alone, the receiver keeps its lock and its output
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, CTRL_BOTH | (32'h1 << CTRL_TX_SOFT_RESET));
+    @(posedge clk);
+    expect_tx_idle(30, "after TX_SOFT_RESET with the receiver running");
+    reg_expect("STATUS in TX soft reset", REG_STATUS, 32'h1 << STATUS_RX_LOCKED);
+    tx_start(CTRL_BOTH);
+    fork
+      reg_expect("CTRL right after the TX soft reset", REG_CTRL, CTRL_BOTH);
+      begin
+        @(posedge clk);
+        check(tx_tvalid === 1'b1, "host did not offer a beat in the first cycle after the restart");
+        check(line_rx_valid === 1'b1, "no line beat in the first cycle after the TX restart");
+      end
+    join
+    wait_cycles(BRD_FRAME_BEATS + $urandom_range(0, 400));
+
+    // RX soft reset alone, the line output keeps running
+    tx_low = 0;
+    fork
+      begin
+        rx_stop(CTRL_BOTH | (32'h1 << CTRL_RX_SOFT_RESET));
+        wait_cycles(20);
+        rx_start(CTRL_BOTH);
+        fork
+          reg_expect("CTRL right after the RX soft reset", REG_CTRL, CTRL_BOTH);
+          begin
+            @(posedge clk);
+            check(line_rx_valid === 1'b1, "no line beat in the first cycle after the RX restart");
+            check(tx_tvalid === 1'b1,
+                  "host did not offer a beat in the first cycle after the RX restart");
+          end
+        join
+      end
+      repeat (40) begin
+        @(posedge clk);
+        tx_low += int'(line_tx_valid !== 1'b1);
+      end
+    join
+    check(tx_low == 0, $sformatf(
+          "o_line_tx_valid low in %0d cycles around the RX soft reset", tx_low));
+
+    while (!u_line_rx.done) @(posedge clk);
+    wait_rx_idle(1000);
+    read_underruns(1'b0, underruns);
+    log_underruns(0, 1, underruns);
+    u_line.stop_allowed <= 1'b1;
+    rx_stop(0);
+    wait_rx_idle(100);
+    $display("line RX: %0d beats driven; host RX: %0d beats, %0d flagged", u_line_rx.beats_driven,
+             u_host_rx.received, u_host_rx.flagged);
+    check(u_host_rx.received > 0, "no host RX beat received");
+    $fclose(runs);
+  endtask
+
+  // ===========================================================================
   // Receive port outside the receive tests
   // ===========================================================================
   a_rx_idle :
@@ -811,6 +1048,9 @@ module tb_top;
       "reset_tx_soft": test_reset_tx_soft();
       "regs": test_regs();
       "rx": test_rx();
+      "rx_counters": test_rx_counters();
+      "rx_mode_switch": test_rx_mode_switch();
+      "reset_domains": test_reset_domains();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
 

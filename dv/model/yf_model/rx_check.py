@@ -13,7 +13,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from yf_dec import siso, window  # noqa: E402
-from yf_model import rx, tx  # noqa: E402
+from yf_model import rx, rx_counters, tx  # noqa: E402
 from yf_model.hexio import bits_from_hex, read_host_file, read_line_file  # noqa: E402
 
 LATENCY_LIMIT = 512
@@ -130,9 +130,7 @@ def lock_frames(model, bits):
             frames.append(None)
             continue
         lanes = beat[0].lanes
-        data = np.empty(tx.DATA_PER_BEAT, dtype=np.uint8)
-        data[0::2] = lanes[0] < 0
-        data[1::2] = lanes[1] < 0
+        data = tx.fec_from_lanes((lanes < 0).astype(np.uint8))
         distance = (reference != data).sum(axis=1)
         frames.append(int(distance.argmin()) if distance.min() < 100 else None)
     return frames
@@ -159,7 +157,7 @@ class Expected:
 def row_completion_position():
     """Frame-relative line position of the last bit of every frame row (both lanes)."""
     coded = (np.arange(tx.BLOCK_ROWS_PER_FRAME) + 1) * tx.B * tx.N - 1
-    data = tx.PAD_END + 2 * coded + 1
+    data = tx.PAD_END + np.maximum(tx.fec_position(0, coded), tx.fec_position(1, coded))
     return (data // tx.DATA_PER_BEAT) * rx.BEAT_W + tx.DATA_POSITIONS[data % tx.DATA_PER_BEAT]
 
 
@@ -178,6 +176,7 @@ def predict(model, ends):
         events.append(("beat", out.first, out.lanes))
         lock = out.lock
     handovers = window.Window(siso.Engine(), window.DEFAULT_SCALES).run(events)
+    model.handovers = handovers
 
     last_beat = {}
     for number, out in enumerate(model.beats):
@@ -368,7 +367,7 @@ def check(options):
     end = int(max(stimulus_cycles.max(initial=0), out_cycle.max(initial=0),
                   max(c for _, c in runs))) + 2
     stimulus = stimulus_from(stimulus_cycles, beats, runs, end)
-    model = rx.FramerModel(rx.FramerConfig()).run(stimulus)
+    model = rx_counters.CountingFramer(rx.FramerConfig()).run(stimulus)
     frames = lock_frames(model, bits)
     print("model: %s, locks in cycles %s, TX frames %s" % (
         model.counts(), [lock["cycle"] for lock in model.locks], frames))
@@ -380,7 +379,10 @@ def check(options):
         len(expected), sum(beat.optional for beat in expected),
         sum(beat.flag for beat in expected)))
 
-    if options.mode == "backpressure":
+    if options.mode == "counters":
+        pairs, _ = match_with_drops(report, expected, out_user, out_data)
+        rx_counters.check(report, model, expected, out_cycle, out_user, out_data)
+    elif options.mode == "backpressure":
         pairs, drops = match_with_drops(report, expected, out_user, out_data)
         counted = None
         with open("tb_results.txt") as handle:
@@ -399,7 +401,7 @@ def check(options):
     check_stopped_output(report, runs, out_cycle)
 
     # data and flags against the model, data against the transmitter
-    clean = options.mode != "awgn" and not (options.mode == "latency")
+    clean = options.mode not in ("awgn", "latency", "counters")
     unflagged_wrong = 0
     for beat, index in pairs:
         where = "lock %d frame %d host beat %d (cycle %d)" % (
@@ -453,7 +455,7 @@ def measure_latency(report, options, model, stimulus, stimulus_cycles, pairs, ou
     gaps, so with the line valid in every cycle its latency from the line
     beat that completes that row is the same in every frame.
     """
-    if options.mode == "backpressure":
+    if options.mode in ("backpressure", "counters"):
         return
     segment_of_cycle = np.cumsum(np.diff(np.concatenate([[0], stimulus.run])) == 1)
     taken = stimulus.run[stimulus_cycles] == 1
@@ -512,7 +514,7 @@ def host_beat_positions():
     row = (m % tx.LANE_INFO_PER_PAIR) // tx.INFO_PER_ROW
     column = m % tx.INFO_PER_ROW
     coded = pair * tx.LANE_CODED_PER_PAIR + row * tx.N + column
-    data = tx.PAD_END + 2 * coded + lane
+    data = tx.PAD_END + tx.fec_position(lane, coded)
     position = (data // tx.DATA_PER_BEAT) * rx.BEAT_W + tx.DATA_POSITIONS[data % tx.DATA_PER_BEAT]
     position = position.reshape(tx.FRAME_HOST_BEATS, rx.BEAT_W)
     return position.min(axis=1), position.max(axis=1)
@@ -530,12 +532,16 @@ def main():
     gen.add_argument("--metric", default="exact", choices=["exact", "maxlog"])
     chk = sub.add_parser("check")
     chk.add_argument("--mode", required=True, choices=[
-        "clean", "loopback", "awgn", "throughput", "latency", "recovery", "backpressure", "reset"])
+        "clean", "loopback", "awgn", "throughput", "latency", "recovery", "backpressure", "reset",
+        "counters", "mode_switch"])
     chk.add_argument("--impairment-beat", type=int, default=0)
     chk.add_argument("--impairment-cycle", type=int)
     options = parser.parse_args()
     if options.command == "gen":
         return generate(options)
+    if options.mode == "mode_switch":
+        from yf_model import rx_mode
+        return rx_mode.check(options)
     return check(options)
 
 

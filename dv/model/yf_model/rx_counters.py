@@ -1,0 +1,307 @@
+# =============================================================================
+# rx_counters.py : expected receive counters and interrupt causes
+# =============================================================================
+
+import itertools
+
+import numpy as np
+
+from . import rx
+
+COUNTER_NAMES = ("CNT_CORRECTED_ONES", "CNT_CORRECTED_ZEROS", "CNT_UNCORRECTABLE",
+                 "CNT_FAILED_BEATS", "CNT_RX_FRAMES", "CNT_LOCK_LOSSES", "CNT_FIFO_DROPS",
+                 "CNT_TX_UNDERRUNS")
+ONES, ZEROS, UNCORRECTABLE, FAILED_BEATS, RX_FRAMES, LOCK_LOSSES, FIFO_DROPS, TX_UNDERRUNS = \
+    range(8)
+
+INT_TX_UNDERRUN = 1 << 0
+INT_RX_LOCK = 1 << 1
+INT_RX_LOCK_LOSS = 1 << 2
+INT_RX_LOS = 1 << 3
+INT_FIFO_DROP = 1 << 4
+
+# A snapshot or a cause read splits the events by cycle. The model gives the
+# cycle of the line beat that decides an event, and the design counts it a
+# pipeline delay later, so the split is only decided when no model event lies
+# in the window below. Host transfers are seen at the port and need a small
+# window only.
+QUIET_BEFORE = 100
+QUIET_AFTER = 16
+PORT_WINDOW = 8
+
+# The host beat prediction leaves a beat optional when its last row is read
+# in the last frame beat of a lock, in case the flush follows within a few
+# cycles. A flush this many cycles later can no longer stop it.
+FLUSH_MARGIN = 64
+
+
+# =============================================================================
+# Framer with frame start events
+# =============================================================================
+class CountingFramer(rx.FramerModel):
+    """Framer model that also records the frame starts of CNT_RX_FRAMES.
+
+    The frame start that completes a lock counts, and so does every expected
+    frame start checked while locked that leaves the lock in place, a miss
+    below ALIGN.LOSS_COUNT included.
+    """
+
+    def __init__(self, config):
+        super().__init__(config)
+        self.frame_starts = []
+
+    def _lock(self, position, cycle, beat):
+        super()._lock(position, cycle, beat)
+        self.frame_starts.append(cycle)
+
+    def _faw(self, q, cycle, line_beat):
+        checked = self.locked and q == self.expected
+        locks = len(self.locks)
+        super()._faw(q, cycle, line_beat)
+        if checked and self.locked and len(self.locks) == locks:
+            self.frame_starts.append(cycle)
+
+
+# =============================================================================
+# Events of the run
+# =============================================================================
+class Events:
+    """Every counted event of a run with the cycle that decides it.
+
+    Row counts belong to the frame beat that carries the egress read of the
+    row pair. A row pair read in a frame beat that the framer may drop at a
+    loss (rx.LOSS_MARGIN) is uncertain. So is a host beat left out whose last
+    row is uncertain or read shortly before a flush, because it may never
+    have completed.
+    """
+
+    def __init__(self, model, expected, out_cycle, out_user, out_data):
+        self.model = model
+        self.rows = []          # (cycle, ones, zeros, uncorrectable, lock, certain)
+        for handover in model.handovers:
+            beat = model.beats[handover.beat]
+            self.rows.append((beat.cycle, handover.ones, handover.zeros,
+                              handover.uncorrectable, beat.lock, not beat.optional))
+        self.frames = list(model.frame_starts)
+        self.losses = [e.cycle for e in model.events if e.kind in ("loss", "los")]
+        self.los = [e.cycle for e in model.events if e.kind == "los"]
+        self.locks = [lock["cycle"] for lock in model.locks]
+        self.framer_optional = {(beat.lock, beat.cycle): beat.optional for beat in model.beats}
+        self.failed = []        # (cycle, certain) of flagged host transfers
+        self.drops = []         # (cycle, certain) of host beats dropped at the FIFO
+        self.unmatched = self._deliveries(expected, out_cycle, out_user, out_data)
+
+    def _certain(self, beat):
+        """A predicted host beat that the design must complete."""
+        if not beat.optional:
+            return True
+        if self.framer_optional.get((beat.lock, beat.cycle), True):
+            return False
+        end = self.model.locks[beat.lock].get("end_cycle")
+        return end is not None and end - beat.cycle > FLUSH_MARGIN
+
+    def _deliveries(self, expected, out_cycle, out_user, out_data):
+        """Pair the received beats with the predicted ones in order.
+
+        A predicted beat left out before a received one was dropped, unless
+        it may never have completed. The first received beat after a certain
+        drop is flagged whatever its rows.
+        """
+        next_beat = 0
+        for index in range(len(out_data)):
+            start = next_beat
+            while next_beat < len(expected) and \
+                    not np.array_equal(out_data[index], expected[next_beat].data):
+                next_beat += 1
+            if next_beat >= len(expected):
+                return len(out_data) - index
+            skipped = expected[start:next_beat]
+            for beat in skipped:
+                self.drops.append((beat.cycle, self._certain(beat)))
+            after_drop = any(self._certain(beat) for beat in skipped)
+            maybe_after_drop = bool(skipped)
+            flag = expected[next_beat].flag or after_drop
+            if flag or maybe_after_drop:
+                self.failed.append((int(out_cycle[index]), bool(flag)))
+            next_beat += 1
+        for beat in expected[next_beat:]:
+            self.drops.append((beat.cycle, self._certain(beat)))
+        return 0
+
+    # -------------------------------------------------------------------------
+    # Counts in a window of cycles
+    # -------------------------------------------------------------------------
+    def counts(self, since, until):
+        """Allowed values of the eight counters for events in [since, until).
+
+        Returns one list of allowed values per counter. The three row counts
+        are returned jointly as a list of (ones, zeros, uncorrectable).
+        """
+        def inside(cycle):
+            return since <= cycle < until
+
+        certain = np.zeros(3, dtype=np.int64)
+        uncertain = {}
+        for cycle, ones, zeros, uncorrectable, lock, sure in self.rows:
+            if not inside(cycle):
+                continue
+            if sure:
+                certain += (ones, zeros, uncorrectable)
+            else:
+                uncertain.setdefault(lock, []).append((ones, zeros, uncorrectable))
+
+        # a dropped frame beat drops every later one of its lock, so only
+        # prefixes of the uncertain rows of a lock can be counted
+        choices = []
+        for rows in uncertain.values():
+            prefix = [np.zeros(3, dtype=np.int64)]
+            for row in rows:
+                prefix.append(prefix[-1] + row)
+            choices.append(prefix)
+        rows = sorted({tuple(int(v) for v in certain + sum(pick, np.zeros(3, dtype=np.int64)))
+                       for pick in itertools.product(*choices)})
+
+        def span(items):
+            low = sum(1 for cycle, sure in items if sure and inside(cycle))
+            high = sum(1 for cycle, _ in items if inside(cycle))
+            return list(range(low, high + 1))
+
+        return dict(rows=rows,
+                    failed=span(self.failed),
+                    frames=[sum(1 for c in self.frames if inside(c))],
+                    losses=[sum(1 for c in self.losses if inside(c))],
+                    drops=span(self.drops),
+                    underruns=[0])
+
+    def causes(self, since, until):
+        """Allowed INT_STATUS values for the events in [since, until)."""
+        def any_in(cycles):
+            return any(since <= cycle < until for cycle in cycles)
+
+        fixed = 0
+        fixed |= INT_RX_LOCK if any_in(self.locks) else 0
+        fixed |= INT_RX_LOCK_LOSS if any_in(self.losses) else 0
+        fixed |= INT_RX_LOS if any_in(self.los) else 0
+        drops = [cycle for cycle, sure in self.drops if sure]
+        maybe = [cycle for cycle, _ in self.drops]
+        if any_in(drops):
+            return [fixed | INT_FIFO_DROP]
+        if any_in(maybe):
+            return [fixed, fixed | INT_FIFO_DROP]
+        return [fixed]
+
+    def near(self, cycle):
+        """Model events too close to a split at `cycle` to place it."""
+        close = []
+
+        def test(name, cycles, before, after):
+            for event in cycles:
+                if cycle - before <= event < cycle + after:
+                    close.append("%s in cycle %d" % (name, event))
+
+        test("row hand-over", [row[0] for row in self.rows], QUIET_BEFORE, QUIET_AFTER)
+        test("frame start", self.frames, QUIET_BEFORE, QUIET_AFTER)
+        test("loss of lock", self.losses, QUIET_BEFORE, QUIET_AFTER)
+        test("lock", self.locks, QUIET_BEFORE, QUIET_AFTER)
+        test("FIFO drop", [c for c, _ in self.drops], QUIET_BEFORE, QUIET_AFTER)
+        test("flagged host transfer", [c for c, _ in self.failed], PORT_WINDOW, QUIET_AFTER)
+        return close
+
+
+# =============================================================================
+# Testbench log
+# =============================================================================
+def read_results(path):
+    """Snapshots, cause reads and cause clears logged by the testbench."""
+    snapshots, reads, clears = [], [], []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "counters":
+                snapshots.append(dict(label=words[1], cycle=int(words[2]),
+                                      clear=bool(int(words[3])),
+                                      values=[int(v) for v in words[4:12]]))
+            elif words[0] == "interrupts":
+                reads.append(dict(label=words[1], cycle=int(words[2]), status=int(words[3]),
+                                  irq=int(words[4])))
+            elif words[0] == "int_clear":
+                clears.append(int(words[1]))
+            elif words[0] == "irq_rise":
+                reads.append(dict(label="rise", cycle=int(words[1]), status=None, irq=1))
+    return snapshots, reads, clears
+
+
+# =============================================================================
+# Post-check
+# =============================================================================
+def check(report, model, expected, out_cycle, out_user, out_data, path="tb_results.txt"):
+    """Compare every logged snapshot and cause read with the model."""
+    events = Events(model, expected, out_cycle, out_user, out_data)
+    report.check(events.unmatched == 0, "%d host beats received match no predicted beat, so "
+                 "the counts of the host output are undecided" % events.unmatched)
+    snapshots, reads, clears = read_results(path)
+    report.check(len(snapshots) >= 2 and any(s["clear"] for s in snapshots[:-1]),
+                 "the testbench logged %d counter snapshots, at least one with clear before the "
+                 "last is needed" % len(snapshots))
+
+    report.check(any(read["status"] is not None for read in reads) and
+                 any(read["status"] is None for read in reads),
+                 "the testbench logged no INT_STATUS read or no rise of o_irq")
+
+    since = 0
+    for snapshot in snapshots:
+        cycle = snapshot["cycle"]
+        close = events.near(cycle)
+        report.check(not close, "snapshot %s in cycle %d is too close to %s" % (
+            snapshot["label"], cycle, ", ".join(close[:3])))
+        allowed = events.counts(since, cycle)
+        seen = snapshot["values"]
+        print("snapshot %s, cycles %d to %d: read %s" % (
+            snapshot["label"], since, cycle, " ".join(str(v) for v in seen)))
+        print("  model: rows %s, failed %s, frames %s, losses %s, drops %s" % (
+            allowed["rows"], short(allowed["failed"]), allowed["frames"], allowed["losses"],
+            short(allowed["drops"])))
+        report.check(tuple(seen[ONES:UNCORRECTABLE + 1]) in allowed["rows"],
+                     "snapshot %s: corrected ones, zeros and uncorrectable %s, model %s" % (
+                         snapshot["label"], seen[ONES:UNCORRECTABLE + 1], allowed["rows"]))
+        for number, key in ((FAILED_BEATS, "failed"), (RX_FRAMES, "frames"),
+                            (LOCK_LOSSES, "losses"), (FIFO_DROPS, "drops"),
+                            (TX_UNDERRUNS, "underruns")):
+            report.check(seen[number] in allowed[key], "snapshot %s: %s reads %d, model %s" % (
+                snapshot["label"], COUNTER_NAMES[number], seen[number], short(allowed[key])))
+        if snapshot["clear"]:
+            since = cycle
+
+    for read in reads:
+        if read["status"] is None:
+            first = min(events.locks + events.losses + [c for c, _ in events.drops],
+                        default=None)
+            report.check(first is not None and read["cycle"] > first,
+                         "o_irq rose in cycle %d, before the first cause event of the model "
+                         "(cycle %s)" % (read["cycle"], first))
+            continue
+        since = max([c for c in clears if c < read["cycle"]], default=0)
+        close = events.near(read["cycle"])
+        report.check(not close, "INT_STATUS read %s in cycle %d is too close to %s" % (
+            read["label"], read["cycle"], ", ".join(close[:3])))
+        allowed = events.causes(since, read["cycle"])
+        print("INT_STATUS %s in cycle %d: read 0x%02x, o_irq %d, model %s" % (
+            read["label"], read["cycle"], read["status"], read["irq"],
+            ["0x%02x" % value for value in allowed]))
+        report.check(read["status"] in allowed, "INT_STATUS %s reads 0x%02x, model %s" % (
+            read["label"], read["status"], ["0x%02x" % value for value in allowed]))
+        report.check(read["irq"] == int(read["status"] != 0),
+                     "o_irq %d with INT_STATUS 0x%02x and every cause enabled" % (
+                         read["irq"], read["status"]))
+
+    totals = events.counts(0, 1 << 62)
+    moved = [COUNTER_NAMES[n] for n, value in enumerate(
+        list(totals["rows"][0]) + [totals["failed"][0], totals["frames"][0],
+                                   totals["losses"][0], totals["drops"][0]]) if value == 0]
+    report.check(not moved, "the stimulus leaves %s at zero in the model" % ", ".join(moved))
+
+
+def short(values):
+    return values if len(values) == 1 else "%d to %d" % (values[0], values[-1])
