@@ -91,11 +91,16 @@ module yf_egress_gearbox
 
   // Row acceptance. The fill sums come from registers alone, so that the
   // late row inputs only steer multiplexers.
+  //
+  // A flush leaves acceptance alone, because the decoder hands over the row
+  // pairs that left its window before the flush up to four cycles after it.
+  // The first row pair of the next lock restarts the fill, which discards the
+  // incomplete host beat.
   logic              accept;
   logic [FILL_W-1:0] fill_step;
   logic              fill_high;
 
-  assign accept    = !i_flush && i_row_valid && (synced_r || i_row_first);
+  assign accept    = i_row_valid && (synced_r || i_row_first);
   assign fill_step = fill_r + ROW_STEP;
   assign fill_high = (fill_r >= FOUR_BEAT_FILL);
 
@@ -125,11 +130,6 @@ module yf_egress_gearbox
       frame_start_nxt = i_row_first;
       start_fail_nxt  = i_row_fail || (row_fail_r && (fill_r != '0) && !i_row_first);
       row_fail_nxt    = i_row_fail;
-    end
-
-    if (i_flush) begin
-      synced_nxt = 1'b0;
-      fill_nxt   = '0;
     end
   end
 
@@ -218,6 +218,36 @@ module yf_egress_gearbox
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // The decoder hands over its last row pair of a lock at most four cycles
+  // after the flush, and the check allows eight. Only those row pairs may
+  // join the incomplete host beat, and the next lock begins with a first row
+  // pair, which empties it.
+  localparam int unsigned FLUSH_DRAIN = 8;
+  localparam int unsigned FLUSH_AGE_W = $clog2(FLUSH_DRAIN + 1);
+
+  logic [FLUSH_AGE_W-1:0] check_flush_age_r;
+  logic                   check_flushed_r;
+  logic                   check_drained;
+
+  assign check_drained = (check_flush_age_r == FLUSH_AGE_W'(FLUSH_DRAIN));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      check_flush_age_r <= '0;
+      check_flushed_r   <= 1'b0;
+    end else if (i_flush) begin
+      check_flush_age_r <= '0;
+      check_flushed_r   <= 1'b1;
+    end else begin
+      if (!check_drained) begin
+        check_flush_age_r <= check_flush_age_r + 1'b1;
+      end
+      if (accept && i_row_first) begin
+        check_flushed_r <= 1'b0;
+      end
+    end
+  end
+
   // index of the next host beat sent, and whether a frame is under way
   logic [INDEX_W:0] check_next_r;
   logic [INDEX_W:0] check_index;
@@ -263,8 +293,9 @@ module yf_egress_gearbox
   else $error("yf_egress_gearbox: more than four host beats pending");
 
   a_flush_empties :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !synced_r && fill_r == '0)
-  else $error("yf_egress_gearbox: gearbox not empty after a flush");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && !i_row_first && !i_flush && check_flushed_r |-> !check_drained)
+  else $error("yf_egress_gearbox: row pair of the old lock taken after the flush drained");
 
   a_beat_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send |-> check_index <= LAST_BEAT)
