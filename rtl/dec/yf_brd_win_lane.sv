@@ -50,9 +50,6 @@ module yf_brd_win_lane
   localparam int unsigned S4 = 3;
   localparam int unsigned S5 = 4;
 
-  // stage 2 back reads no FE below this column, stage 3 front writes none
-  localparam int unsigned FIRST_FE_COLUMN = 3;
-
   localparam llr_block_t HISTORY_BLOCK = {WIN_BLOCK{HISTORY_LLR}};
 
   logic beat;
@@ -108,31 +105,17 @@ module yf_brd_win_lane
   logic                                        arrival_write;
   logic                                        egress_read;
 
-  always_comb begin
-    for (int unsigned t = 0; t < WIN_STAGES; t++) begin
-      back_read[t] = i_ctrl.stage_event[t][WIN_READ_BEAT];
-      for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-        front_read[t][c] = i_ctrl.slot_event[WIN_READ_BEAT] && !i_ctrl.read_front[t][c].history;
-      end
-    end
-    for (int unsigned t = 0; t < SOFT_STAGES; t++) begin
-      soft_back_write[t] = i_ctrl.stage_event[t][WIN_SOFT_ROUND_TRIP];
-      for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-        soft_front_write[t][c] = i_ctrl.stage_event[t][WIN_SOFT_ROUND_TRIP] &&
-                                 !i_ctrl.soft_front[t][c].history &&
-                                 (t != S3 || c >= FIRST_FE_COLUMN);
-      end
-    end
-    for (int unsigned h = 0; h < WIN_HARD_STAGES; h++) begin
-      hard_back_write[h] = i_ctrl.stage_event[SOFT_STAGES+h][WIN_HARD_ROUND_TRIP];
-      for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-        hard_front_write[h][c] = i_ctrl.stage_event[SOFT_STAGES+h][WIN_HARD_ROUND_TRIP] &&
-                                 !i_ctrl.hard_front[h][c].history;
-      end
-    end
-    arrival_write = i_ctrl.slot_event[WIN_ARRIVAL_BEAT];
-    egress_read   = i_ctrl.egress_event[0];
-  end
+  yf_brd_win_requests u_requests (
+      .i_ctrl            (i_ctrl),
+      .o_back_read       (back_read),
+      .o_front_read      (front_read),
+      .o_soft_back_write (soft_back_write),
+      .o_soft_front_write(soft_front_write),
+      .o_hard_back_write (hard_back_write),
+      .o_hard_front_write(hard_front_write),
+      .o_arrival_write   (arrival_write),
+      .o_egress_read     (egress_read)
+  );
 
   // ===========================================================================
   // Soft stage and hard stage write words
@@ -259,7 +242,7 @@ module yf_brd_win_lane
         soft_front_write[S1][c] && i_ctrl.soft_front[S1][c].class_sel[k],
         back_read[S4] && i_ctrl.read_back[S4].class_sel[k],
         back_read[S3] && i_ctrl.read_back[S3].class_sel[k],
-        back_read[S2] && (c >= FIRST_FE_COLUMN) && i_ctrl.read_back[S2].class_sel[k]
+        back_read[S2] && (c >= WIN_FIRST_FE_COLUMN) && i_ctrl.read_back[S2].class_sel[k]
       };
       assign fe_addr = {
         SOFT_ADDR_W'(i_ctrl.soft_front[S3][c].addr),
@@ -413,7 +396,7 @@ module yf_brd_win_lane
     back_llr[S1] = arrival_row;
     for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
       back_fe[S1][c] = '0;
-      if (c < FIRST_FE_COLUMN) begin
+      if (c < WIN_FIRST_FE_COLUMN) begin
         back_fe[S2][c] = '0;
       end
     end
@@ -448,21 +431,14 @@ module yf_brd_win_lane
   // ===========================================================================
   // Stage 4 conversion
   // ===========================================================================
-  localparam int unsigned SUM_W = LLR_W + 2;
-
   hard_block_t [BRD_COLUMNS-1:0] converted;
 
-  always_comb begin
-    for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-      for (int unsigned p = 0; p < WIN_BLOCK; p++) begin
-        logic signed [SUM_W-1:0] sum;
-        sum = SUM_W'(signed'(back_llr[S4][c][p])) + SUM_W'(signed'(back_be[S4][c][p])) +
-              SUM_W'(signed'(back_fe[S4][c][p]));
-        converted[c].decision[p] = sum[SUM_W-1];
-        converted[c].sign[p] = back_llr[S4][c][p][LLR_W-1];
-      end
-    end
-  end
+  yf_brd_win_convert u_convert (
+      .i_llr      (back_llr[S4]),
+      .i_back_ext (back_be[S4]),
+      .i_front_ext(back_fe[S4]),
+      .o_block    (converted)
+  );
 
   // ===========================================================================
   // Hard stages

@@ -44,6 +44,9 @@ package yf_brd_win_pkg;
   localparam int unsigned WIN_HARD_STAGES = WIN_STAGES - SOFT_STAGES;
   localparam int unsigned WIN_STAGE_LAG = 20;
   localparam int unsigned WIN_ENGINES = 4;
+
+  // stage 2 back reads no front extrinsic below this column, stage 3 writes none
+  localparam int unsigned WIN_FIRST_FE_COLUMN = 3;
   localparam int unsigned WIN_EGRESS_LAG = (WIN_STAGES - 1) * WIN_STAGE_LAG + BRD_SPAN;  // 101
   localparam int unsigned WIN_LIVE_ROWS = BRD_SPAN + 1;  // 22 flags and check rows
 
