@@ -11,6 +11,12 @@
 # whose note starts with "waived:" may survive, and at most two rows may carry
 # such a waiver. A row whose note starts with "equivalent:" may survive only if
 # the equivalence flow of Yosys proves the mutated module equal to the original.
+#
+# A drawn row is run by the unit test whose DUT is the module of its line, else
+# by the unit's test. Every seed is queued on its own, first seeds before later
+# ones and longest test first by the times of the last baseline, so the first
+# failing seed kills a row and its queued seeds are skipped. The baseline runs
+# in the same queue, and a verdict counts only where it passes.
 
 import argparse
 import concurrent.futures
@@ -22,9 +28,13 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 from pathlib import Path
 
 RUNNER = Path(__file__).resolve().parent / "run_tests.py"
+sys.path.insert(0, str(RUNNER.parent))
+import run_tests  # noqa: E402
 ROOT = RUNNER.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 BUILD = ROOT / "build" / "mutants"
@@ -218,27 +228,40 @@ def shuffled(items, seed):
     return [items[int(word)] for word in result.stdout.split()]
 
 
-def test_names():
-    runner = subprocess.run([sys.executable, str(RUNNER), "--root", str(ROOT), "--list"],
-                            capture_output=True, text=True)
-    if runner.returncode != 0:
-        raise SystemExit(f"mutants: cannot read the test lists\n{runner.stdout}")
-    return [line.split()[0] for line in runner.stdout.splitlines() if line.strip()]
+def test_table():
+    try:
+        return run_tests.read_lists(ROOT)[1]
+    except run_tests.ListError as error:
+        raise SystemExit(f"mutants: cannot read the test lists, {error}")
+
+
+def row_test(item, tests, default):
+    """The unit test whose DUT is the module of the drawn line, else the unit's test."""
+    text = (ROOT / item["file"]).read_text()
+    modules = re.findall(r"^\s*module\s+(\w+)", text, re.MULTILINE)
+    for test in tests:
+        if test["dut"] in modules and not test["known"]:
+            try:
+                sources = run_tests.expand_sources(test, ROOT)
+            except run_tests.ListError:
+                continue
+            if str((ROOT / item["file"]).resolve()) in sources:
+                return test["name"]
+    return default
 
 
 def draw(options):
     unit, files = unit_files(options.unit)
     short = unit[3:] if unit.startswith("yf_") else unit
-    names = test_names()
+    tests = test_table()
+    names = [test["name"] for test in tests]
     if options.test:
         if options.test not in names:
             raise SystemExit(f"mutants: no test {options.test} in dv/tests/*.list")
         test = options.test
     else:
         matching = [name for name in names if short in name]
-        if not matching:
-            raise SystemExit(f"mutants: no test name holds {short}, give --test")
-        test = matching[0]
+        test = matching[0] if matching else None
 
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -259,16 +282,19 @@ def draw(options):
     for item in picked:
         fault = shuffled(item["faults"], f"{seed}{item['file']}{item['line']}")[0]
         new_text = OPERATORS[fault](item["code"], item["in_reset"])
+        killer = test if options.test else row_test(item, tests, test)
+        if killer is None:
+            raise SystemExit(f"mutants: no test for {item['file']}, give --test")
         new_rows.append({
             "id": f"m{next_id:03d}", "unit": unit, "file": item["file"],
             "line": str(item["line"]), "kind": item["kind"], "old": item["code"].strip(),
-            "new": new_text.strip(), "test": test, "note": ""})
+            "new": new_text.strip(), "test": killer, "note": ""})
         next_id += 1
     append_rows(new_rows)
     for row in new_rows:
         print(f"{row['id']}  {row['kind']:<9}{row['file']}:{row['line']}  {row['old']}  ->  "
               f"{row['new']}")
-    print(f"mutants: {len(new_rows)} rows appended to {TABLE.relative_to(ROOT)}")
+    print(f"mutants: {len(new_rows)} rows appended to {TABLE}")
 
 
 # =============================================================================
@@ -286,14 +312,14 @@ def copy_tree(target):
             shutil.copy2(item, target / item.name)
 
 
-def run_test(root, test, tag, timeout):
-    results = root / "build" / f"results_{tag}.json"
-    command = [sys.executable, str(RUNNER), "--root", str(root), "--only", test, "--exact",
-               "-j", "1", "--timeout", str(timeout), "--results", str(results)]
-    process = subprocess.run(command, capture_output=True, text=True, stdin=subprocess.DEVNULL)
-    if not results.is_file():
-        return None, process.stdout + process.stderr
-    return json.loads(results.read_text()), process.stdout
+def test_runner(root, timeout):
+    options = argparse.Namespace(sim=os.environ.get("SIM") or "default", random_init=False,
+                                 timeout=timeout, build_dir=root / "build" / "test")
+    try:
+        return run_tests.Runner(options, root), {
+            test["name"]: test for test in run_tests.read_lists(root)[1]}
+    except run_tests.ListError as error:
+        raise SystemExit(f"mutants: {error}")
 
 
 def verdict(results):
@@ -302,10 +328,15 @@ def verdict(results):
         return "error", "no run"
     if "build" in outcomes:
         return "no build", "the copy does not build"
-    if any(result["outcome"] == "fail" and result["phase"] in ("sim", "post")
-           for result in results):
-        reasons = [result["reason"] for result in results if result["outcome"] == "fail"]
-        return "killed", reasons[0]
+    # a simulator stopped by a signal (the kernel's out-of-memory killer) is no kill
+    crashed = [result for result in results
+               if result["outcome"] == "fail" and re.match(r"exit -\d", result["reason"])]
+    kills = [result for result in results if result["outcome"] == "fail"
+             and result["phase"] in ("sim", "post") and result not in crashed]
+    if kills:
+        return "killed", f"{kills[0]['phase']} seed {kills[0]['seed']}, {kills[0]['reason']}"
+    if crashed:
+        return "error", f"seed {crashed[0]['seed']} stopped, {crashed[0]['reason']}"
     if "timeout" in outcomes:
         return "timeout", "wall-clock time-out"
     if outcomes == {"pass"}:
@@ -313,36 +344,102 @@ def verdict(results):
     return "error", "; ".join(f"{r['phase']}: {r['reason']}" for r in results if r["reason"])
 
 
-def run_mutant(row, timeout):
-    root = BUILD / row["id"]
-    copy_tree(root)
-    path = root / row["file"]
-    if not path.is_file():
-        return row, "error", f"missing {row['file']}"
-    lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "stale", f"line {row['line']} no longer reads as drawn"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    ending = "\n" if lines[index].endswith("\n") else ""
-    lines[index] = indent + row["new"] + ending
-    path.write_text("".join(lines))
+class Mutant:
+    def __init__(self, row, timeout):
+        self.row = row
+        self.timeout = timeout
+        self.root = BUILD / row["id"]
+        self.lock = threading.Lock()
+        self.prepared = False
+        self.runner = None
+        self.tests = {}
+        self.results = []
+        self.pending = 0
+        self.outcome = None
+        self.proof = None
+        self.proof_done = threading.Event()
 
-    results, output = run_test(root, row["test"], "mutant", timeout)
-    if results is None:
-        return row, "error", output.strip().splitlines()[-1:] or "runner crashed"
-    compiled = False
-    for result in results:
-        files = Path(result["dir"]) / "files.f"
-        if files.is_file() and str(path.resolve()) in files.read_text().split():
-            compiled = True
-    status, reason = verdict(results)
-    if status in ("killed", "survived") and not compiled:
-        return row, "error", "the test does not compile the mutated file"
-    if status == "survived" and row["note"].startswith("equivalent:"):
-        proved, why = prove_equivalent(row, timeout)
+    def prepare(self):
+        """Copy the tree and apply the fault, once."""
+        with self.lock:
+            if self.prepared:
+                return self.outcome is None
+            self.prepared = True
+            copy_tree(self.root)
+            path = self.root / self.row["file"]
+            if not path.is_file():
+                self.outcome = ("error", f"missing {self.row['file']}")
+                return False
+            lines = path.read_text().splitlines(keepends=True)
+            index = int(self.row["line"]) - 1
+            if index >= len(lines) or lines[index].strip() != self.row["old"]:
+                self.outcome = ("stale", f"line {self.row['line']} no longer reads as drawn")
+                return False
+            indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+            ending = "\n" if lines[index].endswith("\n") else ""
+            lines[index] = indent + self.row["new"] + ending
+            path.write_text("".join(lines))
+            self.runner, self.tests = test_runner(self.root, self.timeout)
+            if self.row["test"] not in self.tests:
+                self.outcome = ("error", f"no test {self.row['test']}")
+                return False
+            return True
+
+    def decided(self):
+        with self.lock:
+            return self.outcome is not None
+
+    def add(self, result):
+        """Keep one seed's result; the first failing seed decides a kill."""
+        with self.lock:
+            self.results.append(result)
+            self.pending -= 1
+            if self.outcome is not None:
+                return False
+            status, reason = verdict(self.results)
+            if status in ("killed", "no build"):
+                self.outcome = (status, reason)
+                return True
+            if self.pending == 0:
+                self.outcome = (status, reason)
+                return True
+            return False
+
+    def compiled(self):
+        mutated = str((self.root / self.row["file"]).resolve())
+        for result in self.results:
+            files = Path(result["dir"]) / "files.f"
+            if files.is_file() and mutated in files.read_text().split():
+                return True
+        return False
+
+
+def run_mutant_seed(mutant, seed):
+    """One seed of one mutant; returns the final outcome when this seed decided it."""
+    if mutant.decided() or not mutant.prepare():
+        return None
+    result = mutant.runner.run(mutant.tests[mutant.row["test"]], seed)
+    if not mutant.add(result):
+        return None
+    status, reason = mutant.outcome
+    if status in ("killed", "survived") and not mutant.compiled():
+        status, reason = "error", "the test does not compile the mutated file"
+    if status == "survived" and mutant.row["note"].startswith("equivalent:"):
+        mutant.proof_done.wait()
+        proved, why = mutant.proof
         status, reason = ("equivalent", why) if proved else ("survived", why)
-    return row, status, reason
+    return status, reason
+
+
+def run_mutant_proof(mutant):
+    """Equivalence proof of a row noted as equivalent, run beside its seeds."""
+    try:
+        if mutant.prepare():
+            mutant.proof = prove_equivalent(mutant.row, PROOF_TIMEOUT)
+        else:
+            mutant.proof = (False, "no copy to prove")
+    finally:
+        mutant.proof_done.set()
 
 
 def flat_sources(list_path):
@@ -357,23 +454,34 @@ def flat_sources(list_path):
     return files
 
 
+PROOF_TIMEOUT = 1200.0
+# Each side is read on its own with every other module as a black box, so only
+# the mutated module is elaborated, and the two reads run at the same time. The
+# reader lowers the processes itself. A second proc pass spends minutes in
+# proc_dlatch on the window lane, so it is left out, and equiv_make refuses a
+# module that still holds a process.
+EQUIVALENCE_READ = """\
+read_slang --unroll-limit=1000000 -D SYNTHESIS {blackboxes} {files} --top {module}
+hierarchy -top {module}
+memory_collect
+opt_clean
+rename {module} {side}
+select {side}
+write_rtlil -selected {output}
+"""
+
 EQUIVALENCE = """\
-read_slang --unroll-limit=1000000 -D SYNTHESIS {gold_files} --top {module}
-prep -top {module}
-rename {module} gold
-design -stash gold
-read_slang --unroll-limit=1000000 -D SYNTHESIS {gate_files} --top {module}
-prep -top {module}
-rename {module} gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
+read_rtlil {gold}
+read_rtlil {gate}
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_struct
 equiv_simple
+equiv_induct
 equiv_status -assert
 """
+
+RESIZE = re.compile(r"Resizing cell port \S+ from (\d+) bits to (\d+) bits")
 
 
 def prove_equivalent(row, timeout):
@@ -383,26 +491,73 @@ def prove_equivalent(row, timeout):
     match = re.search(r"^\s*module\s+(\w+)", (gold_root / row["file"]).read_text(), re.MULTILINE)
     if not match:
         return False, "no module in the mutated file"
-    gold_files = flat_sources(gold_root / "rtl" / "yf_top.f")
-    gate_files = flat_sources(gate_root / "rtl" / "yf_top.f")
-    script = gate_root / "equivalence.ys"
-    script.write_text(EQUIVALENCE.format(
-        module=match.group(1), gold_files=" ".join(map(str, gold_files)),
-        gate_files=" ".join(map(str, gate_files))))
+    module = match.group(1)
+    work = gate_root / "equivalence"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    env = dict(os.environ, TMPDIR="/tmp")
+    deadline = time.monotonic() + timeout
+
+    # both reads at once
+    processes = {}
+    for side, root in (("gold", gold_root), ("gate", gate_root)):
+        files = flat_sources(root / "rtl" / "yf_top.f")
+        modules = []
+        for file in files:
+            modules += re.findall(r"^\s*module\s+(\w+)", file.read_text(), re.MULTILINE)
+        blackboxes = " ".join(f"--blackboxed-module {name}" for name in modules
+                              if name != module)
+        script = work / f"{side}.ys"
+        script.write_text(EQUIVALENCE_READ.format(
+            blackboxes=blackboxes, files=" ".join(map(str, files)), module=module,
+            side=side, output=work / f"{side}.il"))
+        processes[side] = subprocess.Popen(
+            ["yosys", "-q", "-l", str(work / f"{side}.log"), str(script)],
+            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, env=env)
     try:
-        process = subprocess.run(["yosys", "-q", "-l", str(gate_root / "equivalence.log"),
-                                  str(script)], capture_output=True, text=True,
-                                 timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+        for process in processes.values():
+            process.wait(timeout=max(1.0, deadline - time.monotonic()))
+    except subprocess.TimeoutExpired:
+        for process in processes.values():
+            process.kill()
+            process.wait()
+        return False, "equivalence check timed out"
+    for side, process in processes.items():
+        if process.returncode != 0:
+            return False, f"equivalence not proven, the {side} read failed"
+        # a black box port narrower than its net would hide the dropped bits
+        for wide, narrow in RESIZE.findall((work / f"{side}.log").read_text()):
+            if int(narrow) < int(wide):
+                return False, "equivalence not proven, a black box port drops bits"
+
+    script = work / "equivalence.ys"
+    script.write_text(EQUIVALENCE.format(gold=work / "gold.il", gate=work / "gate.il"))
+    try:
+        process = subprocess.run(
+            ["yosys", "-q", "-l", str(work / "equivalence.log"), str(script)],
+            capture_output=True, text=True, env=env,
+            timeout=max(1.0, deadline - time.monotonic()))
     except subprocess.TimeoutExpired:
         return False, "equivalence check timed out"
-    log = (gate_root / "equivalence.log").read_text() if (gate_root / "equivalence.log").is_file() \
-        else ""
+    log = (work / "equivalence.log").read_text() if (work / "equivalence.log").is_file() else ""
     if process.returncode == 0 and "Equivalence successfully proven!" in log:
-        return True, f"proved equivalent to the original {match.group(1)}"
+        return True, f"proved equivalent to the original {module}"
     return False, "equivalence not proven"
 
 
+def expected_seconds(tests, history):
+    """Seconds of one seed from the last run, else a guess from the testbench."""
+    seconds = {}
+    for name, test in tests.items():
+        guess = 600.0 if test["top"] == "tb_top" else 60.0
+        seconds[name] = float(history.get(name, guess))
+    return seconds
+
+
 def run(options):
+    global PROOF_TIMEOUT
+    PROOF_TIMEOUT = options.proof_timeout
+    started = time.monotonic()
     rows = read_table()
     if not rows:
         print(f"mutants: FAILED, no rows in {TABLE.relative_to(ROOT)}")
@@ -414,42 +569,105 @@ def run(options):
     if options.id:
         rows = [row for row in rows if row["id"] in options.id]
 
-    # baseline: every test must pass on an unchanged copy
+    # baseline copy, every seed of every test in use must pass
     baseline_root = BUILD / "baseline"
     copy_tree(baseline_root)
-    broken = {}
-    for test in sorted({row["test"] for row in rows}):
-        results, output = run_test(baseline_root, test, test, options.timeout)
-        if results is None or any(result["outcome"] != "pass" for result in results) \
-                or not results:
-            broken[test] = "baseline does not pass"
-            print(f"BASELINE-FAIL {test}")
-        else:
-            print(f"BASELINE      {test} passes")
+    baseline_runner, tests = test_runner(baseline_root, options.timeout)
+    history_path = BUILD / "seconds.json"
+    history = json.loads(history_path.read_text()) if history_path.is_file() else {}
+    seconds = expected_seconds(tests, history)
+    names = sorted({row["test"] for row in rows if row["test"] in tests})
+    baseline = {name: [] for name in names}
 
-    outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_mutant, row, options.timeout)
-                   for row in rows if row["test"] not in broken]
-        for row in rows:
-            if row["test"] in broken:
-                outcomes.append((row, "error", broken[row["test"]]))
-                print(f"{'ERROR':<10}{row['id']}  {row['unit']}  {row['test']}: {broken[row['test']]}")
-        for future in concurrent.futures.as_completed(futures):
-            row, status, reason = future.result()
-            outcomes.append((row, status, reason))
-            print(f"{status.upper():<10}{row['id']}  {row['unit']:<12}{row['kind']:<9}"
+    # longest first, and the first seed of every run before any second seed
+    jobs = []
+    for name in names:
+        for index, seed in enumerate(tests[name]["seeds"]):
+            jobs.append(((index, -seconds[name], 0, name), ("baseline", name, seed)))
+    mutants = [Mutant(row, options.timeout) for row in rows]
+    for order, mutant in enumerate(mutants):
+        test = tests.get(mutant.row["test"])
+        if test is None:
+            mutant.outcome = ("error", f"no test {mutant.row['test']}")
+            continue
+        mutant.pending = len(test["seeds"])
+        for index, seed in enumerate(test["seeds"]):
+            jobs.append(((index, -seconds[test["name"]], 1, order), ("mutant", mutant, seed)))
+    jobs.sort(key=lambda job: job[0])
+
+    outcomes = {}
+    lock = threading.Lock()
+
+    def report(mutant, status, reason):
+        row = mutant.row
+        with lock:
+            outcomes[row["id"]] = (row, status, reason)
+            print(f"{status.upper():<11}{row['id']}  {row['unit']:<12}{row['kind']:<9}"
                   f"{row['file']}:{row['line']}  {row['test']}: {reason}", flush=True)
 
-    killed = sum(status == "killed" for _, status, _ in outcomes)
-    equivalent = sum(status == "equivalent" for _, status, _ in outcomes)
-    waived_survivors = [row for row, status, _ in outcomes
+    def work(job):
+        if job[0] == "baseline":
+            result = baseline_runner.run(tests[job[1]], job[2])
+            with lock:
+                baseline[job[1]].append(result)
+            return
+        outcome = run_mutant_seed(job[1], job[2])
+        if outcome is not None:
+            report(job[1], *outcome)
+
+    for mutant in mutants:
+        if mutant.outcome is not None:
+            report(mutant, *mutant.outcome)
+    # proofs run in their own pool from the start, beside the seeds
+    proving = [mutant for mutant in mutants
+               if mutant.outcome is None and mutant.row["note"].startswith("equivalent:")]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2)) as proofs, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        proof_futures = [proofs.submit(run_mutant_proof, mutant) for mutant in proving]
+        for future in [pool.submit(work, job) for _, job in jobs]:
+            future.result()
+        for future in proof_futures:
+            future.result()
+
+    # a verdict counts only where the baseline of its test passes
+    broken = set()
+    for name in names:
+        results = baseline[name]
+        if not results or any(result["outcome"] != "pass" for result in results):
+            broken.add(name)
+            reasons = "; ".join(f"seed {r['seed']} {r['outcome']} {r['phase']}: {r['reason']}"
+                                for r in results if r["outcome"] != "pass")
+            print(f"BASELINE-FAIL {name}: {reasons}")
+        else:
+            print(f"BASELINE      {name} passes")
+            history[name] = max(result["seconds"] for result in results)
+    history_path.parent.mkdir(parents=True, exist_ok=True)
+    history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
+
+    final = []
+    for mutant in mutants:
+        if mutant.row["id"] in outcomes:
+            row, status, reason = outcomes[mutant.row["id"]]
+        else:
+            row, (status, reason) = mutant.row, mutant.outcome or ("error", "no run")
+            report(mutant, status, reason)
+        if row["test"] in broken:
+            status, reason = "error", "baseline does not pass"
+            print(f"{'ERROR':<10}{row['id']}  {row['unit']}  {row['test']}: {reason}")
+        final.append((row, status, reason))
+
+    killed = sum(status == "killed" for _, status, _ in final)
+    equivalent = sum(status == "equivalent" for _, status, _ in final)
+    waived_survivors = [row for row, status, _ in final
                         if status == "survived" and row["note"].startswith("waived:")]
-    failed = len(outcomes) - killed - equivalent - len(waived_survivors)
+    failed = len(final) - killed - equivalent - len(waived_survivors)
     for row in waived_survivors:
         print(f"waived    {row['id']}  {row['note']}")
+    for row, status, reason in final:
+        if status not in ("killed", "equivalent") and row not in waived_survivors:
+            print(f"NOT KILLED {row['id']}  {status}: {reason}")
     print(f"mutants: {killed} killed, {equivalent} proved equivalent, {failed} not killed, "
-          f"{len(waived_survivors)} waived")
+          f"{len(waived_survivors)} waived, {time.monotonic() - started:.0f} s")
     return 0 if failed == 0 else 1
 
 
@@ -468,6 +686,8 @@ def main():
     run_parser.add_argument("--id", action="append", help="run only this row (repeatable)")
     run_parser.add_argument("--timeout", type=float, default=3600.0,
                             help="wall-clock seconds for each step of a test")
+    run_parser.add_argument("--proof-timeout", type=float, default=PROOF_TIMEOUT,
+                            help="wall-clock seconds for each equivalence proof")
     options = parser.parse_args()
     ROOT = options.root.resolve()
     TABLE = (options.table or ROOT / "dv" / "mutants" / "mutants.csv").resolve()
