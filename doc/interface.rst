@@ -589,11 +589,16 @@ A loss of lock, LOS or a change of ``CTRL.MODE`` flushes the receive
 direction. Every row in the decoder windows and every host beat not yet
 complete is discarded, so no incomplete host beat of the old lock leaves
 afterwards. A host beat is complete when the row pair holding its last bits
-has left the decoder window. Complete host beats are kept in the output FIFO
-and delivered. A flush may also drop the frame beats that completed fewer
-than 6 cycles before the loss, because the framer decides a loss a few
-cycles after the line beat that causes it. The next lock starts from an
-empty decoder.
+has left the decoder window. Every complete host beat is delivered in order
+with its flag, also one whose row pair left the decoder window just before
+the flush and reaches the output after it. Only the host beat still being
+assembled is discarded. A flush by a loss of lock or LOS may also drop the
+frame beats that completed fewer than 6 cycles before the loss, because the
+framer decides a loss a few cycles after the line beat that causes it. A
+mode change restarts the framer in the cycle after the access phase of the
+write, so it may also drop the frame beats that completed fewer than 11
+cycles before that cycle, which are still inside the framer. The next lock
+starts from an empty decoder.
 
 A stop of the receive direction (``CTRL.RX_ENABLE`` cleared or
 ``CTRL.RX_SOFT_RESET`` set) holds it in reset. It discards everything inside

@@ -12,6 +12,10 @@ INT_RX_LOCK_LOSS = 1 << 2
 INT_RX_LOS = 1 << 3
 STATUS_RX_LOCKED = 1 << 4
 
+# A mode change restarts the framer at once, so the frame beats of the line
+# beats in its pipeline are lost (interface section 9.4).
+MODE_MARGIN = 11
+
 
 # =============================================================================
 # Framer model with mode changes
@@ -19,9 +23,9 @@ STATUS_RX_LOCKED = 1 << 4
 class ModeFramerModel(rx.FramerModel):
     """Framer model in which a change of CTRL.MODE ends the lock.
 
-    The change flushes like a loss of lock but raises no loss event, and the
-    search goes on over the same stream, so a candidate is kept. A change
-    takes effect before the line beat of its own cycle.
+    The change flushes like a loss of lock but raises no loss event, and it
+    drops the candidate (interface section 9.2). The search goes on over the
+    same stream. A change takes effect before the line beat of its own cycle.
     """
 
     def __init__(self, config, changes):
@@ -31,12 +35,13 @@ class ModeFramerModel(rx.FramerModel):
 
     def _mode_change(self, cycle):
         self.events.append(rx.Event("flush", cycle, "mode"))
+        self.candidate = None
         if not self.locked:
             return
         self.locked = False
         self.locks[self.lock_id].update(end="mode", end_cycle=cycle)
         for out in reversed(self.beats):
-            if out.lock != self.lock_id or out.cycle <= cycle - rx.LOSS_MARGIN:
+            if out.lock != self.lock_id or out.cycle <= cycle - MODE_MARGIN:
                 break
             out.optional = True
 
