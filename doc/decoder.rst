@@ -325,8 +325,8 @@ limits of the two modes are given in the following table.
 =======  ======================================  ======  ======  ============================================
 Mode     Es/N0 grid (dB)                         Rounds  Errors  Command
 =======  ======================================  ======  ======  ============================================
-full     13.40, 13.45, 13.50, 13.55              2 to 6  2000    ``python3 dv/model/yf_ber.py``
-quick    13.45, 13.50, 13.55                     1 to 2  200     ``python3 dv/model/yf_ber.py --quick``
+full     12.95, 13.00, 13.05, 13.10              2 to 6  2000    ``python3 dv/model/yf_ber.py``
+quick    13.00, 13.05, 13.10                     1 to 2  200     ``python3 dv/model/yf_ber.py --quick``
 =======  ======================================  ======  ======  ============================================
 
 The study passes when the fixed-point model needs at most 0.2 dB more Es/N0
@@ -388,37 +388,34 @@ run, and the command is run by ``make ber``.
 ========  =============  ===========  =========  ==============================================
 Variant   Es/N0 at 1e-4  Bits         Errors     Command
 ========  =============  ===========  =========  ==============================================
-float     13.507 dB      525,980,160  301,996    ``python3 dv/model/yf_ber.py``
-fixed     13.500 dB      631,176,192  263,302    ``python3 dv/model/yf_ber.py``
-float     13.507 dB      157,794,048  43,508     ``python3 dv/model/yf_ber.py --quick``
-fixed     13.498 dB      157,794,048  36,156     ``python3 dv/model/yf_ber.py --quick``
+float     13.043 dB      578,578,176  262,184    ``python3 dv/model/yf_ber.py``
+fixed     13.030 dB      631,176,192  205,911    ``python3 dv/model/yf_ber.py``
 ========  =============  ===========  =========  ==============================================
 
-In the full run the fixed-point model needs 0.007 dB less Es/N0 than the
-floating-point model, and in the quick run 0.008 dB less, which meets the
-limit of 0.2 dB more. The difference is within the spread of the
-measurement. The full run took 1850 s and the quick run 970 s with six
-worker processes, on a machine that other jobs were loading heavily at the
-time (the quick run used 684 s of processor time).
+The fixed-point model needs 0.012 dB less Es/N0 than the floating-point
+model, which meets the limit of 0.2 dB more. The difference is within the
+spread of the measurement. The run took 589 s with six worker processes.
 
-The points of the full run are given in the following table. Every error was
-in lane 1, which carries the amplitude bits (section 7.1). Lane 0 carries the
-more reliable sign bits and had no error at any point.
+The points of the run are given in the following table. The errors are
+split about evenly between the two lanes, because each carries as many sign
+bits as amplitude bits (section 7.1).
 
 ========  =======  ===========  =======  =========  ===========
 Variant   Es/N0    Bits         Errors   BER        Block rows
                                                     with errors
 ========  =======  ===========  =======  =========  ===========
-float     13.40    105,196,032  213,387  2.028e-03  27,874
-float     13.45    105,196,032  71,236   6.772e-04  18,123
-float     13.50    105,196,032  15,064   1.432e-04  5,717
-float     13.55    210,392,064  2,309    1.097e-05  1,384
-fixed     13.40    105,196,032  188,342  1.790e-03  26,787
-fixed     13.45    105,196,032  62,295   5.922e-04  16,878
-fixed     13.50    105,196,032  10,369   9.857e-05  4,324
-fixed     13.55    315,588,096  2,296    7.275e-06  1,430
+float     12.95    105,196,032  196,647  1.869e-03  42,795
+float     13.00    105,196,032  55,268   5.254e-04  19,548
+float     13.05    105,196,032  7,918    7.527e-05  4,070
+float     13.10    262,990,080  2,351    8.940e-06  1,540
+fixed     12.95    105,196,032  160,157  1.522e-03  38,256
+fixed     13.00    105,196,032  39,754   3.779e-04  15,074
+fixed     13.05    105,196,032  4,411    4.193e-05  2,417
+fixed     13.10    315,588,096  1,589    5.035e-06  1,046
 ========  =======  ===========  =======  =========  ===========
 
-The 1e-4 point of the floating-point model lies between 13.50 and 13.55 dB,
-and that of the fixed-point model between 13.45 and 13.50 dB. All figures
-were measured with the idealised schedule of section 5.
+The 1e-4 point of both models lies between 13.00 and 13.05 dB. With the
+earlier lane assignment, in which lane 1 carried every amplitude bit and
+nearly every error, the same study gave 13.500 dB (fixed) and 13.507 dB
+(floating). All figures were measured with the idealised schedule of
+section 5.
