@@ -95,12 +95,26 @@ module yf_egress_gearbox
   // A flush leaves acceptance alone, because the decoder hands over the row
   // pairs that left its window before the flush up to four cycles after it.
   // The first row pair of the next lock restarts the fill, which discards the
-  // incomplete host beat.
-  logic              accept;
-  logic [FILL_W-1:0] fill_step;
-  logic              fill_high;
+  // incomplete host beat. A stop resets the gearbox, and the decoder can still
+  // hand over such row pairs after a short stop, so none is taken in the
+  // first cycles after a start.
+  localparam int unsigned START_GUARD = 8;
+  localparam int unsigned GUARD_W = $clog2(START_GUARD + 1);
 
-  assign accept    = i_row_valid && (synced_r || i_row_first);
+  logic [GUARD_W-1:0] guard_r;
+  logic               accept;
+  logic [ FILL_W-1:0] fill_step;
+  logic               fill_high;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      guard_r <= GUARD_W'(START_GUARD);
+    end else if (guard_r != '0) begin
+      guard_r <= guard_r - 1'b1;
+    end
+  end
+
+  assign accept    = i_row_valid && (synced_r || i_row_first) && (guard_r == '0);
   assign fill_step = fill_r + ROW_STEP;
   assign fill_high = (fill_r >= FOUR_BEAT_FILL);
 
@@ -228,6 +242,7 @@ module yf_egress_gearbox
   logic [FLUSH_AGE_W-1:0] check_flush_age_r;
   logic                   check_flushed_r;
   logic                   check_drained;
+  logic                   check_late_r;
 
   assign check_drained = (check_flush_age_r == FLUSH_AGE_W'(FLUSH_DRAIN));
 
@@ -242,9 +257,18 @@ module yf_egress_gearbox
       if (!check_drained) begin
         check_flush_age_r <= check_flush_age_r + 1'b1;
       end
-      if (accept && i_row_first) begin
+      if (accept && i_row_first && check_drained) begin
         check_flushed_r <= 1'b0;
       end
+    end
+  end
+
+  // row pair being sent came from the old lock after its flush
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      check_late_r <= 1'b0;
+    end else if (accept) begin
+      check_late_r <= i_flush || (check_flushed_r && !check_drained);
     end
   end
 
@@ -264,7 +288,7 @@ module yf_egress_gearbox
         check_next_r <= check_index + 1'b1;
       end
 
-      if (send && row_start_r && frame_start_r) begin
+      if (send && row_start_r && frame_start_r && !check_late_r) begin
         check_open_r <= 1'b1;
       end else if (i_flush || (send && check_index == LAST_BEAT)) begin
         check_open_r <= 1'b0;
@@ -303,7 +327,7 @@ module yf_egress_gearbox
 
   a_frame_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      send && row_start_r && frame_start_r |-> !check_open_r)
+      send && row_start_r && frame_start_r && !check_late_r |-> !check_open_r)
   else $error("yf_egress_gearbox: frame restarted before host beat 998");
 
   a_frame_ends_empty :
