@@ -591,14 +591,16 @@ complete is discarded, so no incomplete host beat of the old lock leaves
 afterwards. A host beat is complete when the row pair holding its last bits
 has left the decoder window. Every complete host beat is delivered in order
 with its flag, also one whose row pair left the decoder window just before
-the flush and reaches the output after it. Only the host beat still being
-assembled is discarded. A flush by a loss of lock or LOS may also drop the
-frame beats that completed fewer than 6 cycles before the loss, because the
-framer decides a loss a few cycles after the line beat that causes it. A
-mode change restarts the framer in the cycle after the access phase of the
-write, so it may also drop the frame beats that completed fewer than 11
-cycles before that cycle, which are still inside the framer. The next lock
-starts from an empty decoder.
+the flush and reaches the output after it, unless the output FIFO drops it
+(section 9.6). Only the host beat still being assembled is discarded. A
+flush by a loss of lock or LOS may also drop the frame beats that completed
+fewer than 6 cycles before the loss, because the framer decides a loss a few
+cycles after the line beat that causes it. A change of ``CTRL.MODE`` takes
+effect in the cycle after the access phase of the write. The framer then
+restarts, the line beats of that cycle and the next are not searched, and
+the flush may also drop the frame beats that completed fewer than 11 cycles
+before the change, which are still inside the framer. The next lock starts
+from an empty decoder.
 
 A stop of the receive direction (``CTRL.RX_ENABLE`` cleared or
 ``CTRL.RX_SOFT_RESET`` set) holds it in reset. It discards everything inside

@@ -25,7 +25,8 @@ class ModeFramerModel(rx.FramerModel):
 
     The change flushes like a loss of lock but raises no loss event, and it
     drops the candidate (interface section 9.2). The search goes on over the
-    same stream. A change takes effect before the line beat of its own cycle.
+    same stream after the line beats of the change cycle and the next. A
+    change takes effect before the line beat of its own cycle.
     """
 
     def __init__(self, config, changes):
@@ -49,6 +50,11 @@ class ModeFramerModel(rx.FramerModel):
         while self.applied < len(self.changes) and self.changes[self.applied] <= cycle:
             self._mode_change(self.changes[self.applied])
             self.applied += 1
+
+        # the line beats of the change cycle and the next are not searched
+        if self.applied and cycle <= self.changes[self.applied - 1] + 1:
+            self.cursor = max(self.cursor, rx.BEAT_W * (line_beat + 1))
+            return
         super()._line_beat(line_beat, cycle)
 
 
