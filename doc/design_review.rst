@@ -134,3 +134,51 @@ yet.
        counted in core cycles (interface sections 9.3 and 9.8).
      - ``rxfrm_los_timeout`` and ``rxfrm_outage_valid`` on the framer and
        ``rx_recovery_valid`` at the top level. Signal fail is not built.
+
+2. Review of later changes
+==========================
+
+The lane assignment of the line bits, the flush rules of the egress, the
+clock gate of the soft engines and the input register of the hard word
+decoder were reviewed after they were made, in the same way. The findings
+are given in the following table. The lane assignment, the clock gate and
+the register move held in every case that was worked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 12
+     - A receive stop of two cycles resets the egress while the decoder keeps
+       running, and a row pair of the old lock that leaves the decoder just
+       after the start is taken as the start of a frame, so three host beats
+       of the old lock reach the host.
+     - serious
+     - The egress takes no row pair in the first 8 cycles after a start.
+     - ``egress_gearbox`` hands over a row pair 1 to 4 cycles after a
+       two-cycle stop and expects no host beat.
+   * - 13
+     - A row pair of the old lock with the frame flag, taken just after a
+       flush, opened the frame check of the egress, so the first row pair of
+       the next lock failed an assertion and the simulation stopped.
+     - minor
+     - A row pair taken within the drain time of a flush does not open the
+       frame check.
+     - ``egress_gearbox`` hands over such a row pair 0 to 3 cycles after a
+       flush and then starts a new lock.
+   * - 14
+     - A change of ``CTRL.MODE`` restarts the framer one cycle after the
+       cycle that the specification gave, and the line beats of two cycles
+       are not searched, so a FAW in them is found one frame later than the
+       model expected.
+     - minor
+     - The specification states that the line beats of the change cycle and
+       the next are not searched (interface section 9.4), and the model
+       skips them.
+     - ``rx_mode_switch`` places its changes away from a FAW, so the case is
+       not reached by a test.
