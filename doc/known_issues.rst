@@ -26,22 +26,18 @@ issues in ``dv/tests/*.list`` carry the same reason there.
    * - Error injector, SD and SF alarms
      - Not built. Interrupt causes 5 and 6 read as 0.
    * - Lane assignment of the line bits
-     - FEC data bit ``2i`` goes to lane 0 and ``2i+1`` to lane 1, and the
-       data bits of a symbol alternate sign and amplitude, so lane 0 carries
-       every sign bit and lane 1 every amplitude bit of DP-16QAM. Lane 1 then
-       sees nearly all errors. A scratch run of the BER study that alternated
-       the roles gained about 0.4 dB. Changing it touches the interface
-       specification, the framers and the models.
+     - Each lane carries sign and amplitude bits in equal share (interface
+       section 4.3). The design choices of ``doc/decoder.rst`` section 7.3
+       were made with the earlier assignment, in which lane 1 carried every
+       amplitude bit, and have not been measured again.
    * - Stage 4 lag
      - Stage 4 converts one eighth of each row before the last stage 3 front
-       extrinsic of it is written. A scratch run with larger lags lowered the
-       BER at 13.5 dB by about 13 percent. Not adopted.
-   * - Recovery after LOS
-     - ``rx_recovery_zero`` and ``rx_recovery_random`` pass, but their
-       checker allows the frame beats of the last 6 cycles before a LOS to
-       be dropped, and 4 host beats whose row left the decoder 5 cycles
-       before the LOS are lost in them. Whether the egress drops them at the
-       flush is not visible at the ports.
+       extrinsic of it is written. A scratch run with larger lags, with the
+       earlier lane assignment, lowered the BER at 13.5 dB by about 13
+       percent. Not adopted.
+   * - Transmit direction at a mode change
+     - Specified (interface section 6.2, ``CTRL.MODE`` is taken at a start of
+       the transmit direction) but not tested.
    * - Timing closure
      - Synthesis meets 1739 ps by its layout estimate and by the static
        timing of the netlist, but its own timing before buffer repair shows
@@ -51,19 +47,25 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        net. Input ports with a minimum delay of 0 show hold violations of
        up to 9 ps before layout.
    * - Stage 4 input path
-     - The window's class and batch selects, the stage 4 conversion sum and
-       the syndrome trees that ``yf_bch_hd_word`` computes before its first
-       register sit in one cycle, an estimated 23 to 31 gate levels. The
-       decoder has not been synthesized as a whole, so this is unmeasured
-       and likely to miss 1739 ps.
+     - ``yf_bch_hd_word`` registers its input word ahead of the syndrome
+       trees, so the cycle from the bank outputs holds the class select, the
+       conversion sum and the batch select. A wrapper with one of the four
+       engines meets 1739 ps by 34 ps in the synthesis estimate, and about
+       1,000 ps of the path is the buffer tree of the class select
+       (``syn/README.rst`` section 6). In the lane this select carries four
+       times the load. The window has not been synthesized as a whole, so
+       only layout can settle the path.
    * - Verilator build of the decoder
      - A Verilator build of ``yf_brd_dec`` did not finish within 30 minutes
        and 4.4 GB, so the decoder and top-level receive tests run only in
        the simulator, and coverage of the decoder cannot be collected yet.
    * - Engine enable fanout
-     - ``i_enable`` of each soft engine drives about 28,000 register enables.
-       It should come from replicated registers or a clock gate behind
-       ``yf_clk_gate``.
+     - The pipeline of each soft engine runs on a clock gated by its enable
+       through ``yf_clk_gate``, so the enable no longer reaches about 28,000
+       register enables (``syn/README.rst`` section 6). Synthesis times the
+       enable into the gate's latch against the falling edge. The gated
+       clocks have not yet been through layout, and the Verilator build of
+       the decoder has not been tried with them.
    * - Soft engine tie rule
      - A change to the tie rule among equal best candidates never changes an
        output, so only an assertion checks it. Two planted faults in the
@@ -72,25 +74,38 @@ issues in ``dv/tests/*.list`` carry the same reason there.
    * - Counter saturation
      - Saturation at 2^48-1 is never reached in simulation and is covered
        only by assertions.
+   * - Receive counter cases not reached
+     - ``rx_counters`` compares counters 0 to 6 with the model, but its
+       outage ends the lock by the LOS timeout. A missed FAW that keeps the
+       lock (counted as a frame start by the model), a row pair handed over
+       after a flush and a count in the cycle of a snapshot do not occur in
+       it. The expected drops and failed beats follow the host beats that
+       were received, because the model has no timing of the output FIFO.
    * - Fixed-point loss
-     - Measured on the idealised schedule (``make ber``) and, in quick mode,
-       on the exact window schedule (``make ber-window BER_ARGS=--quick``).
-       The full exact-schedule study has not been run.
+     - Measured in full on the idealised schedule (``make ber``) and in
+       quick mode on the exact window schedule
+       (``make ber-window BER_ARGS=--quick``). The full exact-schedule study
+       has not been run.
    * - Coverage
      - Not collected yet. The testbenches build in Verilator for it.
    * - Layout and equivalence
      - ``make pnr`` does not exist yet. No layout or equivalence check has
        been run.
    * - Mutants
-     - 26 rows for nine units. Two rows were dropped because lint refuses
-       the index past the array that they create. ``m022`` is waived as
-       equivalent (its register is always loaded before it is read), and
-       ``m008``, ``m013``, ``m027`` and ``m028`` survive as equivalent and
-       are proved so by the Yosys equivalence flow in ``make mutants``. The
-       proofs of ``m027`` and ``m028`` read the whole window lane and take
-       tens of minutes. The drawing labels more rows control than datapath
-       (18 to 10 before the drop), short of the half-and-half split.
+     - 36 live rows for ten units, 19 of them control and 17 datapath as the
+       drawing script labels them (``m040``, a handshake term, is labelled
+       datapath). ``m011`` and ``m021`` left the table because lint refuses
+       the index past the array that they create, and ``m012`` and ``m024``
+       because their lines were rewritten. In ``make mutants`` 29 rows are
+       killed and six (``m008``, ``m013``, ``m027``, ``m028``, ``m033``,
+       ``m037``) survive their tests and are proved equivalent by the Yosys
+       equivalence flow on the mutated module, because the loop pass that
+       each adds only writes past the end of an array. ``m022`` is waived as
+       equivalent, because its register is always loaded before it is read.
    * - CI run time
-     - The full design makes Verilator lint take several minutes and each
-       top-level receive simulation one to five minutes, so ``make check``
-       runs longer than the ten minutes aimed at.
+     - ``make check`` took 1517 s on a clean clone on the 8-core machine
+       (lint 488 s, test 850 s, elab 88 s, formal 166 s and schedule 228 s
+       side by side, then mutants 666 s). The ten minutes aimed at for lint,
+       test and elab are not met, because the top-level receive tests take
+       two to five minutes each and Verilator lint of the full design about
+       eight.
