@@ -343,6 +343,17 @@ def match_with_drops(report, expected, out_user, out_data):
     return pairs, drops
 
 
+def check_beat(report, beat, index, out_cycle, out_data, out_user):
+    """Data and tuser of one host beat against the decoder model."""
+    where = "lock %d frame %d host beat %d (cycle %d)" % (
+        beat.lock, beat.frame, beat.position, out_cycle[index])
+    differ = int((out_data[index] != beat.data).sum())
+    report.check(differ == 0, "%s: %d bits differ from the decoder model" % (where, differ))
+    report.check(out_user[index] == beat.flag, "%s: tuser %d, model %d" % (
+        where, out_user[index], beat.flag))
+    return where
+
+
 def check(options):
     report = Report()
     source = np.load("rx_source.npz") if os.path.exists("rx_source.npz") else None
@@ -404,12 +415,7 @@ def check(options):
     clean = options.mode not in ("awgn", "latency", "counters")
     unflagged_wrong = 0
     for beat, index in pairs:
-        where = "lock %d frame %d host beat %d (cycle %d)" % (
-            beat.lock, beat.frame, beat.position, out_cycle[index])
-        differ = int((out_data[index] != beat.data).sum())
-        report.check(differ == 0, "%s: %d bits differ from the decoder model" % (where, differ))
-        report.check(out_user[index] == beat.flag, "%s: tuser %d, model %d" % (
-            where, out_user[index], beat.flag))
+        where = check_beat(report, beat, index, out_cycle, out_data, out_user)
         frame = frames[beat.lock]
         sent = None if frame is None else (frame + beat.frame) * tx.FRAME_HOST_BEATS + beat.position
         if sent is not None and sent < len(host_beats) and not out_user[index]:

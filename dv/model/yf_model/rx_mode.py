@@ -136,12 +136,7 @@ def check(options):
     history = rx.history_flags()
     sent_order = []
     for beat, index in pairs:
-        where = "lock %d frame %d host beat %d (cycle %d)" % (
-            beat.lock, beat.frame, beat.position, out_cycle[index])
-        differ = int((out_data[index] != beat.data).sum())
-        report.check(differ == 0, "%s: %d bits differ from the decoder model" % (where, differ))
-        report.check(out_user[index] == beat.flag, "%s: tuser %d, model %d" % (
-            where, out_user[index], beat.flag))
+        where = base.check_beat(report, beat, index, out_cycle, out_data, out_user)
         if beat.frame == 0 and history[beat.position]:
             report.check(out_user[index] == 1, "%s: holds rows R0 to R0+20 and is not flagged" %
                          where)
