@@ -288,9 +288,106 @@ boundaries until the transmit direction stops.
 5. Staircase code
 =================
 
-The staircase mode is not implemented in this release (section 11). Its frame
-length and information content are fixed in section 3.2 so that the host
-beat grid is known for both modes.
+5.1 Component code
+------------------
+
+A staircase component is a codeword of a BCH(1022,990) code over GF(2^10),
+with alpha a root of x^10 + x^3 + 1. Its bits ``v[0]`` to ``v[1021]`` define
+the polynomial
+
+::
+
+   v(x) = v[0] x^1021 + v[1] x^1020 + ... + v[1021]
+
+which is a multiple of
+
+::
+
+   g(x) = m1(x) m3(x) m5(x) (x^2 + 1)                        (0x1_120D_555F)
+
+where ``m1``, ``m3`` and ``m5`` are the minimal polynomials of alpha,
+alpha^3 and alpha^5 (0x409, 0x40F and 0x50D, bit ``e`` the coefficient of
+x^e). This is the BCH(1023,993) code times (1 + x^2) shortened by three bits,
+as in "Algorithms of coherent transponders", section 3.6.2. A codeword
+therefore has ``v(alpha) = v(alpha^3) = v(alpha^5) = 0`` (the 30 BCH rows of
+the check matrix), and an even number of ones among the bits with even ``k``
+and among the bits with odd ``k`` (the last two rows). The encoder is
+systematic: ``v[990]`` to ``v[1021]`` hold the remainder of
+``x^32 * (v[0] x^989 + ... + v[989])`` divided by ``g(x)``, with ``v[990]``
+the coefficient of x^31.
+
+5.2 Blocks
+----------
+
+The code is a sequence of blocks ``B(i)`` of 512 rows by 510 columns. Bit
+``B(i)[r][c]`` is row ``r`` (0 to 511), column ``c`` (0 to 509) of block
+``i``. Columns 0 to 477 carry information and columns 478 to 509 parity.
+Blocks are numbered from 0 at the first block that the transmitter emits
+after the transmit direction starts, and ``B(-1)`` is all zeros.
+
+Row ``r`` of block ``i`` is protected by component ``(i, r)``, whose bits
+are given in the following table.
+
+==================  =============================================
+Component bit       Block bit
+==================  =============================================
+``k < 512``         0 for ``r < 2``, else ``B(i-1)[k][r-2]``
+``k >= 512``        ``B(i)[r][k-512]``
+==================  =============================================
+
+The first 512 bits are row ``r`` of the transpose of ``B(i-1)`` with two
+zero rows placed on top, and bits 990 to 1021 are the parity columns of row
+``r``. Every bit ``B(i)[r][c]`` is therefore in two components: bit
+``512 + c`` of ``(i, r)`` and bit ``r`` of ``(i+1, c+2)``.
+
+5.3 Frame content
+-----------------
+
+A staircase frame holds eight blocks. Blocks run on across frame boundaries,
+so frame ``F`` since the start holds blocks ``8F`` to ``8F+7``. Scrambled
+information bit ``m`` of a frame (0 to 1,957,887) is
+``B(8F + floor(m/244736))[floor((m mod 244736)/478)][m mod 478]``.
+
+The blocks leave in order, each row by row and each row from column 0 to
+509. Staircase bit ``n`` of a frame (0 to 2,088,959) is therefore
+``B(8F + floor(n/261120))[floor((n mod 261120)/510)][n mod 510]``. Bits
+2,088,960 to 2,091,543 of the frame are a zero pad of 2,584 bits, which
+brings the frame to 17,576 inner codewords.
+
+5.4 Inner code
+--------------
+
+Inner codeword ``w`` (0 to 17,575) of a frame is a Hamming(128,119)
+codeword ``v[0]`` to ``v[127]``. Its bits ``v[0]`` to ``v[118]`` are the
+staircase bits and pad bits ``119*w`` to ``119*w + 118`` in order, and
+``v[119]`` to ``v[127]`` are its parity. Column ``j`` of the 9 x 128 check
+matrix ``H`` is the 9-bit value ``h[j]``, bit ``i`` of which is row ``i``, as
+given in the following table.
+
+===============  ===========================================================
+Columns          ``h[j]``
+===============  ===========================================================
+0 to 118         the 119 smallest 9-bit values with an odd number of ones,
+                 at least three, in ascending order (7, 11, 13, 14, 19, ...,
+                 248, 251, 253)
+119 to 127       ``2^(j-119)``
+===============  ===========================================================
+
+Every column is distinct and has an odd weight, so the minimum distance is
+4. Parity bit ``v[119+i]`` is the XOR of ``v[j]`` over ``j < 119`` with bit
+``i`` of ``h[j]`` set, and the syndrome of every codeword is zero.
+
+Bit ``v[b]`` of inner codeword ``w`` is FEC data bit ``128*w + b``. The FEC
+data of a staircase frame starts at data bit 128, right after the FAW, so
+FEC data bit ``f`` is data bit ``128 + f`` of the frame (section 3.1).
+
+5.5 Start of the code
+---------------------
+
+The code starts with block 0 whenever the transmit direction starts in
+staircase mode, so the row components of block 0 see a zero ``B(-1)``.
+The code then runs without a break across frame boundaries until the
+transmit direction stops.
 
 6. Transmit direction
 =====================
@@ -298,11 +395,15 @@ beat grid is known for both modes.
 6.1 Data flow
 -------------
 
-The transmit direction scrambles host beats, splits them into the two lanes,
-encodes both lanes and frames the coded bits with the FAW, the pad and the
-pilots. It emits one line beat in every cycle while it runs. The host stream
-supplies 999 beats per 1190 line beats in braided mode, 84 percent of the
-cycles, and is held off with ``o_tx_tready`` when it runs ahead.
+The transmit direction scrambles host beats, encodes them in the mode taken
+at its start and frames the coded bits with the FAW, the pad and the pilots.
+In braided mode it splits the information into the two lanes of section 4,
+and in staircase mode it encodes the blocks of section 5 and then the inner
+codewords. It emits one line beat in every cycle while it runs. The host
+stream supplies ``H`` = 999 beats per 1190 line beats in braided mode (84
+percent of the cycles) and ``H`` = 1912 beats per 2268 line beats in
+staircase mode (84.3 percent), and is held off with ``o_tx_tready`` when it
+runs ahead.
 
 When the transmit direction forms information for the encoder and no host
 beat accepted in an earlier cycle is waiting, a host beat of zeros is used in
@@ -315,8 +416,8 @@ before the first host beat are not counted.
 
 Host beats are never reordered, duplicated or dropped. The transmit
 direction therefore puts host beat ``j`` (counting accepted beats and zero
-beats from its start) into host beat position ``j mod 999`` of frame
-``floor(j / 999)``.
+beats from its start) into host beat position ``j mod H`` of frame
+``floor(j / H)``.
 
 6.2 Start and stop
 ------------------

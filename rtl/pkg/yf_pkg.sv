@@ -113,10 +113,39 @@ package yf_pkg;
   typedef logic [BRD_LANES-1:0][BRD_ROW_INFO_W-1:0] brd_row_info_t;
 
   // ===========================================================================
+  // Staircase code
+  // ===========================================================================
+  localparam int unsigned STC_ROWS        = 512;
+  localparam int unsigned STC_COLUMNS     = 510;
+  localparam int unsigned STC_INFO_W      = 478;
+  localparam int unsigned STC_PARITY_W    = 32;
+  localparam int unsigned STC_COMPONENT_W = STC_ROWS + STC_COLUMNS;           // 1022
+  localparam int unsigned STC_MESSAGE_W   = STC_COMPONENT_W - STC_PARITY_W;   // 990
+  localparam int unsigned STC_ZERO_ROWS   = 2;                                // on top of the transpose
+  localparam int unsigned STC_BLOCK_W     = STC_ROWS * STC_COLUMNS;           // 261120
+  localparam int unsigned STC_BLOCK_INFO_W = STC_ROWS * STC_INFO_W;           // 244736
+
+  // BCH(1022,990) over GF(2^10), x^10 + x^3 + 1, generator m1 m3 m5 (x^2 + 1)
+  localparam int unsigned STC_GF_M = 10;
+  localparam logic [STC_GF_M:0] STC_GF_POLY = 11'h409;
+  localparam logic [STC_PARITY_W:0] STC_GENERATOR = 33'h1_120D_555F;
+  localparam int unsigned STC_T = 3;
+
+  // Hamming(128,119) inner code
+  localparam int unsigned HAM_N        = 128;
+  localparam int unsigned HAM_K        = 119;
+  localparam int unsigned HAM_PARITY_W = HAM_N - HAM_K;  // 9
+  localparam int unsigned HAM_WORDS    = 8;              // inner codewords per cycle
+
+  // ===========================================================================
   // Staircase frame
   // ===========================================================================
   localparam int unsigned STC_FRAME_BEATS      = 2268;
   localparam int unsigned STC_FRAME_HOST_BEATS = 1912;
+  localparam int unsigned STC_BLOCKS_PER_FRAME = 8;
+  localparam int unsigned STC_PAD_W            = 2584;   // zero bits after the last block
+  localparam int unsigned HAM_WORDS_PER_FRAME  = 17576;
+  localparam int unsigned STC_FIRST_FEC_W      = DATA_PER_BEAT - FAW_W;  // 864
 
   // ===========================================================================
   // Registers
