@@ -1,0 +1,212 @@
+.. ============================================================================
+.. staircase_decoder.rst : staircase component and inner code decoders
+.. ============================================================================
+
+==============================
+Staircase decoder engines
+==============================
+
+1. Design
+=========
+
+The staircase receive path has two decoding engines. ``yf_ham_sd`` follows
+the framer and Chase-decodes eight Hamming(128,119) inner codewords per
+enabled cycle. The staircase window then runs 16 instances of
+``yf_bch_hd_stc``, each of which decodes one BCH(1022,990) component per
+enabled cycle with a fixed latency. Both codes are those of the interface
+specification, section 5.
+
+Both engines are fully pipelined. Every register moves only when
+``i_enable`` is high, so a stall of the receive datapath stretches the
+latency in cycles and changes nothing in enabled cycles. Only the valid
+pipeline is reset.
+
+2. Component word decoder
+=========================
+
+2.1 Structure
+-------------
+
+``yf_bch_hd_stc`` registers the word, computes the syndromes ``S1``, ``S3``
+and ``S5`` and the two parities with constant XOR trees, solves the error
+locator in ``yf_bch_hd_t3`` and decodes up to three locators into a
+correction mask. It is parameterised like the braided decoder and builds
+over GF(2^10) with x^10+x^3+1 for the staircase and over GF(2^6) for the
+proof. Bit ``k`` of the word is ``v[k]``, and an error in bit ``k`` has the
+locator ``alpha^(N-1-k)``.
+
+2.2 Decoding rules
+------------------
+
+The decoder forms ``S1 = v(alpha)``, ``S3 = v(alpha^3)`` and
+``S5 = v(alpha^5)`` of the received word, the parity ``pe`` of the bits with
+even ``k`` and the parity ``po`` of the bits with odd ``k``. The outcome is
+given in the following table, where ``w`` is the number of errors of the
+locator.
+
+=========================================  =================================
+Condition                                  Outcome
+=========================================  =================================
+``S1``, ``S3``, ``S5``, ``pe``, ``po`` 0   success, count 0, nothing changed
+``S1 = S3 = S5 = 0``, ``pe`` or ``po`` 1   fail
+no locator of ``w <= 3`` errors fits the   fail
+syndromes
+a root of the locator outside bits 0 to    fail
+``N-1``, or fewer distinct roots among
+them than ``w``
+corrected bits with even ``k`` of a        fail
+parity other than ``pe``, or with odd
+``k`` of a parity other than ``po``
+otherwise                                  the ``w`` bits are flipped, count
+                                           ``w``
+=========================================  =================================
+
+The locator is that of the fewest errors consistent with ``S1``, ``S3`` and
+``S5``, which is unique because the BCH code has a designed distance of 7.
+For ``N = 1022`` the only non-zero field element that is no locator is
+``alpha^1022``. On a fail the word leaves unchanged, the correction mask is
+zero and the count is zero.
+
+The code has a minimum distance of 8, because it is the even-weight subcode
+of a BCH code of distance 7. Every pattern of up to three errors is
+therefore corrected. A pattern of four errors is never miscorrected: a
+locator of at most three errors with the same syndromes would differ from
+it by a BCH codeword of weight 7, whose odd weight breaks one of the two
+parity rules. Patterns of five or more errors can be miscorrected.
+
+2.3 Locator solution
+--------------------
+
+With ``D = S1^3 + S3`` and ``A = S1^5 + S5``, the direct solution for three
+errors shifted by ``Y = X + S1`` becomes ``Y^3 + (A/D) Y + D = 0``. ``D = 0``
+leaves at most one error, ``X = S1``, which fits only when ``A = 0``. For
+``D != 0`` the cubic must have three distinct roots. A root ``X = 0`` marks a
+locator of degree two and is dropped. The roots come from constant tables
+rather than from an evaluation at every bit position, which would cost
+about ten times the area.
+
+* ``A != 0``: ``Y = lambda Z`` with ``lambda = sqrt(A/D)`` gives
+  ``Z^3 + Z + c = 0``, ``c = D^(5/2) A^(-3/2)``. A 1024-entry table gives two
+  roots ``z1`` and ``z2`` when there are three, and the third is
+  ``z1 + z2``.
+* ``A = 0``: ``Y^3 = D`` has three roots when ``D`` is a cube, namely a
+  cube root ``beta`` from a table, ``beta omega`` and ``beta omega^2`` with
+  ``omega = alpha^341``.
+
+A last table gives for each locator whether it lies inside the word and
+whether its bit ``k`` is even, for the parity rule.
+
+2.4 Pipeline and latency
+------------------------
+
+The stages are given in the following table. The latency is 7 enabled
+cycles (``LATENCY`` in ``yf_bch_hd_stc``), and the outputs are driven from
+the last register through the position decode without a further register.
+
+=====  ===================================================================
+Stage  Work
+=====  ===================================================================
+1      input word register
+2      syndromes and parities
+3      ``S1^3``, ``S1^5``, ``D`` and ``A``
+4      tables of ``A^(-3/2)``, ``D^(-1/2)`` and the cube root of ``D``
+5      ``c``, ``lambda`` and the table of the roots of ``Z^3 + Z + c``
+6      locators ``X``
+7      locator position and parity tables, decision
+out    position decode and correction
+=====  ===================================================================
+
+2.5 Ports
+---------
+
+The ports of ``yf_bch_hd_stc`` are given in the following table. The
+parameters are ``M`` (10), ``POLY`` (``11'h409``) and ``N`` (1022).
+
+==================  =====  =========  ===================================
+Port                Dir    Width      Description
+==================  =====  =========  ===================================
+``i_clk``           in     1          core clock
+``i_rst_n``         in     1          synchronous reset, active low
+``i_enable``        in     1          pipeline advances only when high
+``i_valid``         in     1          ``i_word`` holds a word
+``i_word``          in     ``N``      received word, bit ``k`` is ``v[k]``
+``o_valid``         out    1          outputs hold a decoded word
+``o_word``          out    ``N``      corrected word, ``i_word`` on a fail
+``o_correct_mask``  out    ``N``      bits that the decode changed
+``o_fail``          out    1          decode failed
+``o_count``         out    2          errors corrected, 0 to 3
+==================  =====  =========  ===================================
+
+3. Inner code decoder
+=====================
+
+3.1 Decoding rules
+------------------
+
+``yf_ham_sd`` decodes ``HAM_WORDS`` (8) codewords per enabled cycle, each
+with its own valid bit. For every codeword the rules below apply.
+
+1. An LLR of -16 is taken as -15. The hard decision ``y[b]`` is 1 when LLR
+   ``b`` is negative, so a zero LLR decides 0. The reliability ``a[b]`` is
+   the magnitude of LLR ``b`` (0 to 15).
+2. The four least reliable positions ``L0`` to ``L3`` are those with the
+   smallest ``a[b]``, ties going to the lower position ``b``. ``L0`` is the
+   least reliable.
+3. Test pattern ``p`` (0 to 15) flips ``L_i`` for every bit ``i`` set in
+   ``p``. Its syndrome ``s`` is ``H`` times ``y`` with the flips, bit ``i``
+   of ``s`` being row ``i``. If ``s = 0`` the candidate is ``y`` with the
+   flips. If ``s`` equals a column ``h[j]``, the candidate is ``y`` with the
+   flips and bit ``j`` toggled, so a flipped ``j`` is toggled back.
+   Otherwise the pattern gives no candidate.
+4. The metric of a candidate is the sum of ``a[b]`` over the positions
+   where it differs from ``y``. The decision is the candidate with the
+   smallest metric, ties going to the lowest ``p``.
+5. If no pattern gives a candidate, the output is ``y`` and ``o_fail`` is
+   set.
+
+The caller replaces the LLRs of pad bits with +15 before decoding, and the
+decoder knows nothing of the frame.
+
+3.2 Pipeline and latency
+------------------------
+
+The stages are given in the following table. The latency is 6 enabled
+cycles (``LATENCY`` in ``yf_ham_sd``), and the outputs are driven from the
+last register through the flip decode without a further register.
+
+=====  ===================================================================
+Stage  Work
+=====  ===================================================================
+1      hard decisions and reliabilities
+2      four least reliable positions of each group of 16, syndrome of ``y``
+3      four least reliable positions of each half
+4      ``L0`` to ``L3``, pattern syndromes and flip metrics
+5      candidate bit ``j`` and metric of every pattern
+6      smallest metric
+out    flip decode
+=====  ===================================================================
+
+3.3 Ports
+---------
+
+The ports of ``yf_ham_sd`` are given in the following table. ``W`` is
+``HAM_WORDS`` and ``n`` is ``HAM_N`` (128).
+
+===============  =====  =================  ================================
+Port             Dir    Width              Description
+===============  =====  =================  ================================
+``i_clk``        in     1                  core clock
+``i_rst_n``      in     1                  synchronous reset, active low
+``i_enable``     in     1                  pipeline advances only when high
+``i_valid``      in     ``W``              codeword ``w`` is present
+``i_llr``        in     ``W x n x LLR_W``  LLR ``b`` of codeword ``w``, two's
+                                           complement
+``o_valid``      out    ``W``              codeword ``w`` is decoded
+``o_word``       out    ``W x n``          decided codeword bits
+``o_fail``       out    ``W``              no test pattern gave a codeword
+===============  =====  =================  ================================
+
+4. Area and timing
+==================
+
+Neither engine has been synthesized yet.
