@@ -454,7 +454,7 @@ The registers are given in the following table. Offsets are byte addresses on
 Offset   Name                         Access  Reset         Function
 =======  ===========================  ======  ============  ====================================
 0x000    ``ID``                       RO      0x59464543    block identifier
-0x004    ``VERSION``                  RO      0x00000100    register map version
+0x004    ``VERSION``                  RO      0x00000200    register map version
 0x008    ``CTRL``                     RW      0x00000000    mode, enables, soft resets, loopback
 0x00C    ``STATUS``                   RO      0x00000000    run and lock state
 0x010    ``INT_STATUS``               W1C     0x00000000    sticky interrupt causes
@@ -463,6 +463,13 @@ Offset   Name                         Access  Reset         Function
 0x024    ``PILOT_CHECK``              RW      0x00800010    pilot check window and threshold
 0x028    ``LOS_TIMEOUT``              RW      0x00000100    cycles without line valid for LOS
 0x030    ``EXT_SCALE``                RW      0x000C0A08    extrinsic scale of each soft stage
+0x040    ``INJECT_CTRL``              RW      0x00000000    error injector enable
+0x044    ``INJECT_RATE``              RW      0x130B4240    error injector gap base and spread
+0x048    ``INJECT_SEED``              RW      0x00000001    error injector seed
+0x050    ``ALARM_INTERVAL``           RW      0x0008C618    alarm interval in core clock cycles
+0x054    ``SD_SET``                   RW      0x00001700    corrected bits that raise SD
+0x058    ``SD_CLEAR``                 RW      0x0000024D    corrected bits that clear SD
+0x05C    ``SF_SET``                   RW      0x000001E3    failed host beats that raise SF
 0x060    ``CNT_CTRL``                 RW      0x00000000    counter snapshot and clear
 0x080    ``CNT_CORRECTED_ONES_LO``    RO      0x00000000    counter 0, bits 31:0
 0x084    ``CNT_CORRECTED_ONES_HI``    RO      0x00000000    counter 0, bits 47:32
@@ -513,6 +520,8 @@ Bits   Field           Function
 0      ``TX_ACTIVE``   ``o_line_tx_valid`` is high
 1      ``TX_MODE``     mode of the code on the line
 4      ``RX_LOCKED``   the receiver is locked (section 9.2)
+8      ``SD``          signal degrade is raised (section 9.8)
+9      ``SF``          signal fail is raised (section 9.8)
 =====  ==============  ==========================================
 
 7.4 Interrupts
@@ -532,12 +541,13 @@ Bit    Cause               Event
 2      ``RX_LOCK_LOSS``    the receiver loses lock, by FAW misses or by LOS
 3      ``RX_LOS``          loss of signal is declared (section 9.3)
 4      ``FIFO_DROP``       a host beat is dropped at the output FIFO (section 9.6)
-5      ``SD``              signal degrade (section 9.8)
-6      ``SF``              signal fail (section 9.8)
+5      ``SD``              ``STATUS.SD`` changes (section 9.8)
+6      ``SF``              ``STATUS.SF`` changes (section 9.8)
 =====  ==================  ========================================================
 
-The signal degrade and signal fail alarms are not built in this release, so
-bits 5 and 6 read as 0 in both registers and writes to them are ignored.
+The ``SD`` and ``SF`` causes are set when their alarm is raised and again
+when it is cleared. A stop of the receive direction clears both alarms
+without setting a cause.
 
 7.5 Alignment and pilot check
 -----------------------------
@@ -588,6 +598,34 @@ A frame start is counted in ``CNT_RX_FRAMES`` when it completes a lock, and
 when it is checked while locked and does not end the lock, whether its FAW
 matched or missed.
 
+The first four counters measure the code, and what they count depends on the
+mode, as given in the following table. A bit is corrected when its final
+decision differs from the sign of its channel LLR (a zero LLR counts as a 0
+decision of the channel), so the sum of the first two counters over the
+decoded bits is the pre-FEC bit error count. The staircase counts are
+specified for the staircase receive path, which is not built in this
+release (section 11).
+
+=======================  ====================================  ======================================
+Counter                  Braided                               Staircase
+=======================  ====================================  ======================================
+``CNT_CORRECTED_ONES``   the 4096 coded bits of both lanes of  the 128 bits of every inner codeword,
+                         a block row pair when it leaves the   staircase bits and pad included, when
+                         decoder                               their block leaves the staircase
+                                                               window
+``CNT_CORRECTED_ZEROS``  as above, for bits decided 0          as above, for bits decided 0
+``CNT_UNCORRECTABLE``    back components of the row pair       row components of a leaving block
+                         that fail the final check             whose final syndrome or one of the
+                                                               two parity checks of section 5.1 is
+                                                               not zero
+``CNT_FAILED_BEATS``     host beats with ``o_rx_tuser`` high   host beats with ``o_rx_tuser`` high
+=======================  ====================================  ======================================
+
+Every row pair of a lock counts, the flagged history rows ``R0`` to
+``R0+20`` and a row pair that leaves the decoder after a flush included
+(section 9.4). The row counts of a row pair arrive together, once per row
+pair, and a failed beat counts in the cycle in which the host takes it.
+
 Software reads the counters through a snapshot. Writing 1 to
 ``CNT_CTRL.SNAPSHOT`` (bit 0) copies every counter into its snapshot
 register, and the counter registers of section 7.1 return the snapshot.
@@ -597,6 +635,101 @@ is not in the snapshot. With ``CLEAR`` it is the first count of the cleared
 counter, so no count is lost. ``CLEAR`` written without ``SNAPSHOT`` has no
 effect. Both bits read as 0. Counters are cleared by ``i_rst_n`` only, not by
 the soft resets.
+
+7.7 Error injector
+------------------
+
+The error injector inverts FEC data bits of the transmitted line beats. It
+sits behind the framer, ahead of ``o_line_tx_data``, so loopback
+(section 9.1) carries the inverted bits too. It works in both modes. The
+fields of its registers are given in the following table.
+
+=================  =======  ===============  ==========  ========================================
+Register           Bits     Field            Reset       Function
+=================  =======  ===============  ==========  ========================================
+``INJECT_CTRL``    0        ``ENABLE``       0           invert bits at the programmed rate
+``INJECT_RATE``    23:0     ``GAP_BASE``     0x0B4240    shortest gap between inversions, bits
+``INJECT_RATE``    28:24    ``GAP_SPREAD``   19          gap spread exponent ``W``
+``INJECT_SEED``    31:0     ``SEED``         1           seed of the lane generators
+=================  =======  ===============  ==========  ========================================
+
+The beat is cut into 32 lanes of 32 bits, and lane ``l`` holds line bits
+``32*l`` to ``32*l+31``. Line bit ``32*l + j`` of beat ``t`` is lane bit
+``32*t + j`` of lane ``l``, where ``t`` counts the line beats sent since the
+injector last restarted, from 0. Each lane inverts its bits at positions
+
+::
+
+   p[1] = g[1]
+   p[k] = p[k-1] + g[k]                                  (k >= 2)
+   g[k] = B + (x[k-1] and (2^W - 1))
+
+where ``B`` is ``GAP_BASE`` and ``W`` is ``GAP_SPREAD``, except that a
+``GAP_BASE`` below 32 acts as 32 and a ``GAP_SPREAD`` above 23 acts as 23.
+A gap of 32 bits or more leaves at most one inversion per lane and beat. The
+lane state ``x`` is a 32-bit xorshift generator,
+
+::
+
+   x[0] = SEED xor ((l * 0x9E3779B9) mod 2^32)
+   y = x[k-1] xor ((x[k-1] << 13) mod 2^32)
+   y = y xor (y >> 17)
+   x[k] = y xor ((y << 5) mod 2^32)
+
+which stays at 0 once it is 0, so a lane whose ``x[0]`` is 0 inverts every
+``B`` bits.
+
+The injector never inverts a pilot symbol bit, the FAW or the braided pad.
+An inversion that falls on one of these bits is skipped, and the position
+still counts. FAW errors would test the alignment hysteresis and pilot errors
+the LOS check rather than the code, and the braided pad is not decoded, so
+errors in it would never be counted. The staircase pad lies inside the inner
+codewords (section 5.4), so it is FEC data and can be inverted. The FEC
+data of each mode is given in section 3.2, and ``STATUS.TX_MODE`` gives the
+mode.
+
+Each lane inverts one bit per mean gap ``M = B + (2^W - 1)/2``, so the bit
+error rate on the FEC data is ``1/M``. ``M`` is set in steps of one half
+bit, which sets a rate of 1e-2 to within 0.5 percent and lower rates more
+finely. The settings of the following table are examples.
+
+======  ============  ==============  ===========
+Rate    ``GAP_BASE``  ``GAP_SPREAD``  ``M``
+======  ============  ==============  ===========
+1e-2    68            6               99.5
+1e-3    488           10              999.5
+1e-4    5,904         13              9,999.5
+1e-6    737,856       19              999,999.5
+1e-7    5,805,696     23              9,999,999.5
+======  ============  ==============  ===========
+
+The injector restarts in every cycle in which ``ENABLE`` is 0 or the transmit
+direction does not run. A restart sets ``t`` and ``k`` to 0 and takes
+``INJECT_RATE`` and ``INJECT_SEED``, which are not read at any other time,
+so a change of them while ``ENABLE`` is 1 takes effect at the next enable.
+A write that sets ``ENABLE`` affects the line beats from the one on
+``o_line_tx_data`` in the second cycle after its access phase, and a write
+that clears it leaves that beat and every later one unchanged.
+
+7.8 Alarm thresholds
+--------------------
+
+The fields of the alarm registers are given in the following table. Section
+9.8 describes the alarms.
+
+====================  =======  ==============  ==========  ====================================
+Register              Bits     Field           Reset       Function
+====================  =======  ==============  ==========  ====================================
+``ALARM_INTERVAL``    23:0     ``CYCLES``      575,000     interval length, 0 acts as 2^24
+``SD_SET``            31:0     ``BITS``        5,888       SD raised above this count
+``SD_CLEAR``          31:0     ``BITS``        589         SD cleared at or below this count
+``SF_SET``            23:0     ``BEATS``       483         SF raised above this count
+====================  =======  ==============  ==========  ====================================
+
+The reset values give intervals of 1 ms, an SD that is raised above a
+pre-FEC bit error rate of 1e-5 and cleared at 1e-6 on a line sending a beat
+in every cycle, and an SF that is raised when more than about one host beat
+in a thousand fails. A threshold for a rate ``r`` is ``r * 1024 * CYCLES``.
 
 8. Resets
 =========
@@ -767,9 +900,53 @@ here because they decide what the reference model computes.
 9.8 Alarms
 ----------
 
-The signal degrade and signal fail measurement interval is counted in core
-clock cycles, so it ends during an outage, and an interval that held LOS or
-unlocked time raises signal fail.
+The signal degrade (SD) and signal fail (SF) alarms are decided at the end
+of every measurement interval of ``ALARM_INTERVAL.CYCLES`` core clock cycles.
+The interval is counted in core clock cycles rather than in line beats, so
+it also ends while the line sends no valid beat. Intervals follow each other
+without a gap while the receive direction runs. The first begins in the
+cycle in which the receive direction starts, and a write to
+``ALARM_INTERVAL`` ends the running interval without a decision and starts
+the next one in the cycle after its access phase.
+
+An interval collects the following counts of the events that reach the
+register block in its cycles:
+
+- ``C``, the corrected bits, which are the increments of
+  ``CNT_CORRECTED_ONES`` and ``CNT_CORRECTED_ZEROS`` (section 7.6);
+- ``F``, the failed host beats, which are the increments of
+  ``CNT_FAILED_BEATS``;
+- whether the receiver was unlocked in any of its cycles, and whether LOS
+  was declared in it.
+
+``C`` stops at 2^32-1 and ``F`` at 2^24-1. At the end of the interval the
+alarms are decided by the rules of the following table, in which a
+threshold is compared with ``>`` or ``<=`` as shown.
+
+=====  ================================================  ====================================
+Alarm  Condition at the end of the interval              Result
+=====  ================================================  ====================================
+SF     ``F > SF_SET``, or unlocked time, or LOS          raised
+SF     none of these                                     cleared
+SD     SF raised by this interval                        unchanged
+SD     otherwise ``C > SD_SET``                          raised
+SD     otherwise ``C <= SD_CLEAR``                       cleared
+SD     otherwise                                         unchanged
+=====  ================================================  ====================================
+
+An interval that held an outage therefore raises SF even though nothing was
+decoded in it, and it leaves SD as it was, because its count of corrected
+bits says nothing about the line. A ``SD_CLEAR`` at or above ``SD_SET``
+removes the hysteresis. ``STATUS.SD`` and ``STATUS.SF`` take the decision in
+the third cycle after the last cycle of the interval, and the ``SD`` and
+``SF`` causes are set in the same cycle when a bit changes (section 7.4).
+
+While the receive direction is stopped, no interval runs and both alarms
+are 0. A stop clears them without setting a cause. The events of the
+receive direction reach the register block a fixed number of cycles after
+the line beat that decides them, and this delay is not specified, so a test
+that places an event in an interval must leave a margin of 100 cycles to
+its ends.
 
 10. Requests that meet
 ======================
@@ -786,16 +963,26 @@ Counter event and snapshot with clear      event is the first count after the cl
 Counter near its maximum and an event      counter stops at its maximum
 Soft reset write and host transfer         transfer in the same cycle is accepted and
                                            then discarded by the stop
+Alarm change and W1C of its cause          cause stays set
+``ALARM_INTERVAL`` write at the end of an  the interval ends without a decision and
+interval                                   the next one starts
+Threshold write near the end of an         a write whose access phase is in the
+interval                                   last cycle of the interval or earlier
+                                           decides it, and one in the two cycles
+                                           after may or may not
+Stop of the receive direction and the end  no decision, both alarms are 0
+of an interval
+``INJECT_RATE`` or ``INJECT_SEED`` write   taken at the next enable (section 7.7)
+while injecting
 Two decodes write one bit in one beat      later stage wins (section 9.7)
 =========================================  ==========================================
 
 11. Not implemented
 ===================
 
-The release does not yet contain the staircase mode, the signal degrade and
-signal fail alarms of section 9.8 or the error injector. ``CTRL.MODE`` is
+The release does not yet contain the staircase mode. ``CTRL.MODE`` is
 stored and read back, but a value of 1 selects no staircase code. Both
 directions then keep to the braided code, and the receiver searches for
-braided frames of 1190 beats. The ``SD``
-and ``SF`` interrupt causes read as 0, and the alarms have no threshold or
-interval registers.
+braided frames of 1190 beats. The staircase counts of section 7.6 and the
+error injector in staircase mode wait for the staircase paths, so the
+injector has only been tested in braided mode.
