@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from yf_model import tx  # noqa: E402
 from yf_model import galois_check  # noqa: E402
+from yf_model import stc  # noqa: E402
 from yf_model.hexio import read_host_file, read_line_file  # noqa: E402
 
 
@@ -42,6 +43,23 @@ def bit_classes():
     data[:tx.FAW_W] = 1
     data[tx.FAW_W:tx.PAD_END] = 2
     classes[:, tx.DATA_POSITIONS] = data.reshape(tx.FRAME_BEATS, tx.DATA_PER_BEAT)
+    for symbol in tx.PILOT_SYMBOLS:
+        base = tx.SYMBOL_W * symbol
+        classes[:, base:base + tx.SYMBOL_W] = 3
+    return classes
+
+
+def stc_bit_classes():
+    """Classes of a staircase frame, where the pad is the zero tail of the inner codeword messages."""
+    classes = np.full((stc.FRAME_BEATS, tx.BEAT_W), 4, dtype=np.uint8)
+    inner = np.zeros((stc.INNER_WORDS, stc.HAM_N), dtype=np.uint8)
+    message = np.zeros(stc.INNER_WORDS * stc.HAM_K, dtype=np.uint8)
+    message[stc.STAIRCASE_BITS:] = 2
+    inner[:, :stc.HAM_K] = message.reshape(stc.INNER_WORDS, stc.HAM_K)
+    data = np.zeros(stc.FRAME_DATA_BITS, dtype=np.uint8)
+    data[:tx.FAW_W] = 1
+    data[stc.FEC_START:] = inner.reshape(-1)
+    classes[:, tx.DATA_POSITIONS] = data.reshape(stc.FRAME_BEATS, tx.DATA_PER_BEAT)
     for symbol in tx.PILOT_SYMBOLS:
         base = tx.SYMBOL_W * symbol
         classes[:, base:base + tx.SYMBOL_W] = 3
@@ -85,8 +103,10 @@ def align(recovered, known, accepted):
 # One segment
 # =============================================================================
 def check_segment(report, number, cycles, line, pilot, accepted, args):
-    print("segment %d: %d line beats, %d accepted host beats" % (number, len(line), len(accepted)))
-    frames = len(line) / tx.FRAME_BEATS
+    mode = args.modes[number]
+    model = stc if mode == "staircase" else tx
+    print("segment %d: %s, %d line beats, %d accepted host beats" % (number, mode, len(line), len(accepted)))
+    frames = len(line) / model.FRAME_BEATS
     report.note("%.2f frames captured" % frames)
 
     if not report.check(len(line) > 0, "segment %d has no line beats" % number):
@@ -94,7 +114,7 @@ def check_segment(report, number, cycles, line, pilot, accepted, args):
     report.check(bool(np.all(np.diff(cycles) == 1)), "segment %d: line beats are not in consecutive cycles" % number)
     report.check(bool(np.all(pilot == tx.PILOT_MASK_BITS)), "segment %d: pilot mask differs from symbols 0, 32, 64, 96" % number)
 
-    recovered, known = tx.host_from_line(line)
+    recovered, known = model.host_from_line(line)
     sequence, kinds, error = align(recovered, known, accepted)
     report.check(error is None, "segment %d: %s" % (number, error))
 
@@ -113,14 +133,15 @@ def check_segment(report, number, cycles, line, pilot, accepted, args):
     if number == args.final_segment:
         backlog = len(accepted) - consumed
         report.note("%d accepted host beats not yet on the line at the end" % backlog)
-        report.check(backlog < tx.FRAME_HOST_BEATS, "segment %d: %d accepted beats behind the line" % (number, backlog))
+        report.check(backlog < model.FRAME_HOST_BEATS, "segment %d: %d accepted beats behind the line" % (number, backlog))
 
     # line against the model
     fill = list(accepted[consumed:]) if len(accepted) > consumed else []
     host = np.array(sequence + fill, dtype=np.uint8).reshape(-1, tx.BEAT_W)
-    expected = tx.model_line(host, len(line))
+    expected = model.model_line(host, len(line))
     diff = expected != line
-    classes = np.tile(bit_classes(), (-(-len(line) // tx.FRAME_BEATS), 1))[:len(line)]
+    frame_classes = stc_bit_classes() if mode == "staircase" else bit_classes()
+    classes = np.tile(frame_classes, (-(-len(line) // model.FRAME_BEATS), 1))[:len(line)]
     for code, name in enumerate(CLASS_NAMES):
         count = int(np.count_nonzero(diff & (classes == code)))
         report.check(count == 0, "segment %d: %d %s bits differ from the model" % (number, count, name))
@@ -128,7 +149,11 @@ def check_segment(report, number, cycles, line, pilot, accepted, args):
     if len(bad_beats):
         first = int(bad_beats[0])
         report.note("first differing beat %d (frame %d beat %d, cycle %d), %d beats differ"
-                    % (first, first // tx.FRAME_BEATS, first % tx.FRAME_BEATS, cycles[first], len(bad_beats)))
+                    % (first, first // model.FRAME_BEATS, first % model.FRAME_BEATS, cycles[first], len(bad_beats)))
+
+    if mode == "staircase":
+        check_staircase_codes(report, number, line, args)
+        return len(inserted)
 
     # parity of every complete component, with galois
     array, complete = tx.lane_arrays_from_line(line)
@@ -141,6 +166,33 @@ def check_segment(report, number, cycles, line, pilot, accepted, args):
     report.check(not bad, "segment %d: %d components fail the parity check, first %s"
                  % (number, len(bad), [labels[i] for i in bad[:4]]))
     return len(inserted)
+
+
+def check_staircase_codes(report, number, line, args):
+    """Every complete staircase component and inner codeword of the line, with galois."""
+    blocks, complete, _ = stc.blocks_from_line(line)
+    words, labels = galois_check.stc_components_from_blocks(blocks, complete)
+    bad = galois_check.stc_check_components(words)
+    report.note("%d complete staircase components of %d complete blocks checked with galois"
+                % (len(words), int(complete.sum())))
+
+    inner, masks = stc.inner_words_from_line(line)
+    inner = inner.reshape(-1, stc.HAM_N)
+    captured = masks.reshape(-1, stc.HAM_N).all(axis=1)
+    bad_inner = galois_check.inner_check_words(inner[captured])
+    report.note("%d complete inner codewords checked with galois" % int(captured.sum()))
+
+    if args.min_frames and number == args.final_segment:
+        needed = args.min_frames * stc.BLOCKS_PER_FRAME * stc.ROWS
+        report.check(len(words) >= needed, "segment %d: %d complete staircase components, %d needed"
+                     % (number, len(words), needed))
+        needed = args.min_frames * stc.INNER_WORDS
+        report.check(captured.sum() >= needed, "segment %d: %d complete inner codewords, %d needed"
+                     % (number, int(captured.sum()), needed))
+    report.check(not bad, "segment %d: %d staircase components fail the parity check, first (block, row) %s"
+                 % (number, len(bad), [labels[i] for i in bad[:4]]))
+    report.check(not bad_inner, "segment %d: %d inner codewords have a nonzero syndrome, first %s"
+                 % (number, len(bad_inner), np.flatnonzero(captured)[bad_inner[:4]].tolist()))
 
 
 def _ranges(values):
@@ -179,12 +231,19 @@ def main():
     parser.add_argument("--min-frames", type=int, default=0, help="complete frames needed in the last segment")
     parser.add_argument("--no-underruns", action="store_true", help="only leading zero beats are allowed")
     parser.add_argument("--self-test", action="store_true", help="also check the encoder against galois")
+    parser.add_argument("--modes", nargs="+", choices=("braided", "staircase"),
+                        help="mode of each segment (default braided)")
     args = parser.parse_args()
     args.final_segment = args.segments - 1
+    args.modes = args.modes or ["braided"] * args.segments
+    if len(args.modes) != args.segments:
+        parser.error("--modes names %d segments, --segments is %d" % (len(args.modes), args.segments))
 
     report = Report()
     if args.self_test:
         report.check(galois_check.check_encoder() == 0, "model encoder differs from galois")
+        if "staircase" in args.modes:
+            report.check(galois_check.check_stc_encoder() == 0, "model staircase or inner encoder differs from galois")
 
     line_segment, line_cycle, line_data, line_pilot = read_line_file(args.line)
     host_segment, _, host_data = read_host_file(args.host)

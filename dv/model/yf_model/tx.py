@@ -79,12 +79,12 @@ def pilot_sequence(seed, length):
 
 
 @lru_cache(maxsize=None)
-def pilot_bits():
-    """Line bits of the pilot symbols of one frame, shape (FRAME_BEATS, 1024)."""
-    pilots = FRAME_BEATS * len(PILOT_SYMBOLS)
+def pilot_bits(beats=FRAME_BEATS):
+    """Line bits of the pilot symbols of one frame, shape (beats, 1024)."""
+    pilots = beats * len(PILOT_SYMBOLS)
     px = pilot_sequence(PILOT_SEED_X, 2 * pilots)
     py = pilot_sequence(PILOT_SEED_Y, 2 * pilots)
-    line = np.zeros((FRAME_BEATS, BEAT_W), dtype=np.uint8)
+    line = np.zeros((beats, BEAT_W), dtype=np.uint8)
     for q in range(pilots):
         beat, symbol = divmod(q, len(PILOT_SYMBOLS))
         base = SYMBOL_W * PILOT_SYMBOLS[symbol]
@@ -206,8 +206,8 @@ def lane_rows_from_fec(fec):
 
 
 def line_from_data(data):
-    line = np.zeros((FRAME_BEATS, BEAT_W), dtype=data.dtype)
-    line[:, DATA_POSITIONS] = data.reshape(FRAME_BEATS, DATA_PER_BEAT)
+    line = np.zeros((len(data) // DATA_PER_BEAT, BEAT_W), dtype=data.dtype)
+    line[:, DATA_POSITIONS] = data.reshape(-1, DATA_PER_BEAT)
     return line
 
 
