@@ -49,7 +49,6 @@ module yf_brd_win_bank #(
       .i_write     (write),
       .i_addr      (addr),
       .i_write_data(write_data),
-      .i_write_mask('1),
       .o_read_data (o_read_data)
   );
 

@@ -141,8 +141,8 @@ module yf_egress_fifo
   // read repeats next cycle. Every beat taken is written, and the write
   // address moves on only when the beat did not bypass the RAM. The written
   // word is always free, because the RAM never holds more than 62 words.
-  // Both enables are forced low in reset, because the wrapper checks them for
-  // unknowns in every cycle.
+  // An unknown enable spoils every word of the macros, so both enables must
+  // be known from the reset on.
   logic ram_read_enable;
   logic ram_write_enable;
 
@@ -159,8 +159,7 @@ module yf_egress_fifo
       .o_read_data (ram_entry),
       .i_write     (ram_write_enable),
       .i_write_addr(write_addr_r),
-      .i_write_data(in_entry),
-      .i_write_mask('1)
+      .i_write_data(in_entry)
   );
 
   // ===========================================================================
