@@ -4,161 +4,138 @@
 
 module yf_ram_tb;
 
-  localparam int unsigned DUAL_WIDTH = 16;
-  localparam int unsigned DUAL_DEPTH = 48;
-  localparam int unsigned DUAL_ADDR_W = $clog2(DUAL_DEPTH);
-  localparam int unsigned SINGLE_WIDTH = 8;
-  localparam int unsigned SINGLE_DEPTH = 20;
-  localparam int unsigned SINGLE_ADDR_W = $clog2(SINGLE_DEPTH);
+  import yf_ram_pkg::*;
+
   localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned ONE_PORT_UNITS = 3;
+  localparam int unsigned DUAL_PORT_UNITS = 3;
 
   // ===========================================================================
   // Clock and run length
   // ===========================================================================
-  logic clk = 1'b0;
+  logic        clk = 1'b0;
   int unsigned cycles = 6000;
   int unsigned cycle = 0;
-  int unsigned errors = 0;
-  int unsigned dual_checks = 0;
-  int unsigned collisions = 0;
-  int unsigned single_checks = 0;
-  int unsigned holds = 0;
-  bit running = 1'b0;
+  bit          running = 1'b0;
 
   always #5 clk = ~clk;
 
   // ===========================================================================
-  // One read and one write port
+  // One-port wrappers
   // ===========================================================================
-  logic dual_read = 1'b0;
-  logic [DUAL_ADDR_W-1:0] dual_read_addr = '0;
-  logic [DUAL_WIDTH-1:0] dual_read_data;
-  logic dual_write = 1'b0;
-  logic [DUAL_ADDR_W-1:0] dual_write_addr = '0;
-  logic [DUAL_WIDTH-1:0] dual_write_data = '0;
-  logic [DUAL_WIDTH-1:0] dual_write_mask = '0;
+  // Registers, a 4 x 2 tiling of 64 x 21 macros with pad bits and a part-used
+  // second row, and the window bank shape with the shape of the wrapper's own
+  // choice.
+  int unsigned one_errors         [ONE_PORT_UNITS];
+  int unsigned one_checks         [ONE_PORT_UNITS];
+  int unsigned one_low_checks     [ONE_PORT_UNITS];
+  int unsigned one_high_checks    [ONE_PORT_UNITS];
+  int unsigned one_after_write    [ONE_PORT_UNITS];
+  int unsigned one_write_then_read[ONE_PORT_UNITS];
 
-  // model words and the bits written so far
-  logic [DUAL_WIDTH-1:0] dual_model[DUAL_DEPTH];
-  logic [DUAL_WIDTH-1:0] dual_known[DUAL_DEPTH];
-  logic [DUAL_WIDTH-1:0] dual_expect;
-  logic [DUAL_WIDTH-1:0] dual_expect_known = '0;
-
-  yf_ram_1r1w #(
-      .WIDTH(DUAL_WIDTH),
-      .DEPTH(DUAL_DEPTH)
-  ) u_ram_1r1w (
-      .i_clk       (clk),
-      .i_read      (dual_read),
-      .i_read_addr (dual_read_addr),
-      .o_read_data (dual_read_data),
-      .i_write     (dual_write),
-      .i_write_addr(dual_write_addr),
-      .i_write_data(dual_write_data),
-      .i_write_mask(dual_write_mask)
+  yf_ram_1p_check #(
+      .NAME ("1p registers"),
+      .WIDTH(8),
+      .DEPTH(20)
+  ) u_one_registers (
+      .i_clk            (clk),
+      .i_running        (running),
+      .o_errors         (one_errors[0]),
+      .o_checks         (one_checks[0]),
+      .o_low_checks     (one_low_checks[0]),
+      .o_high_checks    (one_high_checks[0]),
+      .o_after_write    (one_after_write[0]),
+      .o_write_then_read(one_write_then_read[0])
   );
 
-  always @(negedge clk) begin
-    if (running) begin
-      // read data of the last read, held while no read is issued
-      if ((dual_read_data & dual_expect_known) !== (dual_expect & dual_expect_known)) begin
-        $error("1r1w: read %h, expected %h under %h", dual_read_data, dual_expect,
-               dual_expect_known);
-        errors++;
-      end
-      if (dual_expect_known != '0) dual_checks++;
-
-      dual_read <= ($urandom_range(3) != 0);
-      dual_write <= ($urandom_range(3) != 0);
-      dual_read_addr <= DUAL_ADDR_W'($urandom_range(DUAL_DEPTH - 1));
-      dual_write_addr <= DUAL_ADDR_W'($urandom_range(DUAL_DEPTH - 1));
-      dual_write_data <= DUAL_WIDTH'($urandom);
-      dual_write_mask <= ($urandom_range(1) != 0) ? '1 : DUAL_WIDTH'($urandom);
-      if ($urandom_range(3) == 0) dual_read_addr <= dual_write_addr;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (running) begin
-      if (dual_read) begin
-        dual_expect <= dual_model[dual_read_addr];
-        dual_expect_known <= dual_known[dual_read_addr];
-        if (dual_write && dual_write_addr == dual_read_addr && dual_write_mask != '0
-            && dual_known[dual_read_addr] != '0) begin
-          collisions++;
-        end
-      end
-      if (dual_write) begin
-        dual_model[dual_write_addr] <= (dual_model[dual_write_addr] & ~dual_write_mask)
-            | (dual_write_data & dual_write_mask);
-        dual_known[dual_write_addr] <= dual_known[dual_write_addr] | dual_write_mask;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // One port
-  // ===========================================================================
-  logic single_enable = 1'b0;
-  logic single_write = 1'b0;
-  logic [SINGLE_ADDR_W-1:0] single_addr = '0;
-  logic [SINGLE_WIDTH-1:0] single_write_data = '0;
-  logic [SINGLE_WIDTH-1:0] single_write_mask = '0;
-  logic [SINGLE_WIDTH-1:0] single_read_data;
-
-  logic [SINGLE_WIDTH-1:0] single_model[SINGLE_DEPTH];
-  logic [SINGLE_WIDTH-1:0] single_known[SINGLE_DEPTH];
-  logic [SINGLE_WIDTH-1:0] single_expect;
-  logic [SINGLE_WIDTH-1:0] single_expect_known = '0;
-  bit single_was_write = 1'b0;
-
-  yf_ram_1p #(
-      .WIDTH(SINGLE_WIDTH),
-      .DEPTH(SINGLE_DEPTH)
-  ) u_ram_1p (
-      .i_clk       (clk),
-      .i_enable    (single_enable),
-      .i_write     (single_write),
-      .i_addr      (single_addr),
-      .i_write_data(single_write_data),
-      .i_write_mask(single_write_mask),
-      .o_read_data (single_read_data)
+  yf_ram_1p_check #(
+      .NAME ("1p tiled"),
+      .WIDTH(70),
+      .DEPTH(100),
+      .SHAPE(FAKERAM7_64X21)
+  ) u_one_tiled (
+      .i_clk            (clk),
+      .i_running        (running),
+      .o_errors         (one_errors[1]),
+      .o_checks         (one_checks[1]),
+      .o_low_checks     (one_low_checks[1]),
+      .o_high_checks    (one_high_checks[1]),
+      .o_after_write    (one_after_write[1]),
+      .o_write_then_read(one_write_then_read[1])
   );
 
-  always @(negedge clk) begin
-    if (running) begin
-      if ((single_read_data & single_expect_known) !== (single_expect & single_expect_known)) begin
-        $error("1p: read %h, expected %h under %h", single_read_data, single_expect,
-               single_expect_known);
-        errors++;
-      end
-      if (single_expect_known != '0) begin
-        single_checks++;
-        if (single_was_write) holds++;
-      end
+  yf_ram_1p_check #(
+      .NAME ("1p bank"),
+      .WIDTH(1280),
+      .DEPTH(11)
+  ) u_one_bank (
+      .i_clk            (clk),
+      .i_running        (running),
+      .o_errors         (one_errors[2]),
+      .o_checks         (one_checks[2]),
+      .o_low_checks     (one_low_checks[2]),
+      .o_high_checks    (one_high_checks[2]),
+      .o_after_write    (one_after_write[2]),
+      .o_write_then_read(one_write_then_read[2])
+  );
 
-      single_enable <= ($urandom_range(4) != 0);
-      single_write <= ($urandom_range(1) != 0);
-      single_addr <= SINGLE_ADDR_W'($urandom_range(SINGLE_DEPTH - 1));
-      single_write_data <= SINGLE_WIDTH'($urandom);
-      single_write_mask <= ($urandom_range(1) != 0) ? '1 : SINGLE_WIDTH'($urandom);
-    end
-  end
+  // ===========================================================================
+  // One read and one write port wrappers
+  // ===========================================================================
+  // Registers, a 2 x 3 tiling of 32 x 46 macros whose last row is part-used,
+  // and the output FIFO shape with the shape of the wrapper's own choice.
+  int unsigned dual_errors     [DUAL_PORT_UNITS];
+  int unsigned dual_checks     [DUAL_PORT_UNITS];
+  int unsigned dual_low_checks [DUAL_PORT_UNITS];
+  int unsigned dual_high_checks[DUAL_PORT_UNITS];
+  int unsigned dual_collisions [DUAL_PORT_UNITS];
+  int unsigned dual_idle_holds [DUAL_PORT_UNITS];
 
-  always @(posedge clk) begin
-    if (running) begin
-      single_was_write <= single_enable && single_write;
-      if (single_enable && !single_write) begin
-        single_expect <= single_model[single_addr];
-        single_expect_known <= single_known[single_addr];
-      end
-      if (single_enable && single_write) begin
-        single_model[single_addr] <= (single_model[single_addr] & ~single_write_mask)
-            | (single_write_data & single_write_mask);
-        single_known[single_addr] <= single_known[single_addr] | single_write_mask;
-      end
-    end
-  end
+  yf_ram_1r1w_check #(
+      .NAME ("1r1w registers"),
+      .WIDTH(16),
+      .DEPTH(48)
+  ) u_dual_registers (
+      .i_clk        (clk),
+      .i_running    (running),
+      .o_errors     (dual_errors[0]),
+      .o_checks     (dual_checks[0]),
+      .o_low_checks (dual_low_checks[0]),
+      .o_high_checks(dual_high_checks[0]),
+      .o_collisions (dual_collisions[0]),
+      .o_idle_holds (dual_idle_holds[0])
+  );
+
+  yf_ram_1r1w_check #(
+      .NAME ("1r1w tiled"),
+      .WIDTH(70),
+      .DEPTH(80),
+      .SHAPE(FAKEREGFILE_32X46)
+  ) u_dual_tiled (
+      .i_clk        (clk),
+      .i_running    (running),
+      .o_errors     (dual_errors[1]),
+      .o_checks     (dual_checks[1]),
+      .o_low_checks (dual_low_checks[1]),
+      .o_high_checks(dual_high_checks[1]),
+      .o_collisions (dual_collisions[1]),
+      .o_idle_holds (dual_idle_holds[1])
+  );
+
+  yf_ram_1r1w_check #(
+      .NAME ("1r1w fifo"),
+      .WIDTH(1025),
+      .DEPTH(64)
+  ) u_dual_fifo (
+      .i_clk        (clk),
+      .i_running    (running),
+      .o_errors     (dual_errors[2]),
+      .o_checks     (dual_checks[2]),
+      .o_low_checks (dual_low_checks[2]),
+      .o_high_checks(dual_high_checks[2]),
+      .o_collisions (dual_collisions[2]),
+      .o_idle_holds (dual_idle_holds[2])
+  );
 
   // ===========================================================================
   // Sequence and verdict
@@ -172,21 +149,43 @@ module yf_ram_tb;
   end
 
   initial begin
+    int unsigned errors;
+    bit covered;
+
     void'($value$plusargs("cycles=%d", cycles));
-    foreach (dual_known[i]) dual_known[i] = '0;
-    foreach (single_known[i]) single_known[i] = '0;
 
     @(negedge clk);
     running = 1'b1;
     repeat (cycles) @(posedge clk);
     running = 1'b0;
 
-    $display("1r1w: %0d checks, %0d same-address collisions; 1p: %0d checks, %0d after a write",
-             dual_checks, collisions, single_checks, holds);
+    errors  = 0;
+    covered = 1'b1;
+    for (int i = 0; i < ONE_PORT_UNITS; i++) begin
+      $display(
+          "1p unit %0d: %0d checks (%0d low, %0d high), %0d after a write, %0d reads of the word just written",
+          i, one_checks[i], one_low_checks[i], one_high_checks[i], one_after_write[i],
+          one_write_then_read[i]);
+      errors += one_errors[i];
+      covered &= (one_low_checks[i] > 0) && (one_high_checks[i] > 0) && (one_after_write[i] > 0)
+          && (one_write_then_read[i] > 0);
+    end
+    for (int i = 0; i < DUAL_PORT_UNITS; i++) begin
+      $display(
+          "1r1w unit %0d: %0d checks (%0d low, %0d high), %0d same-address collisions, %0d idle holds",
+          i, dual_checks[i], dual_low_checks[i], dual_high_checks[i], dual_collisions[i],
+          dual_idle_holds[i]);
+      errors += dual_errors[i];
+      covered &= (dual_low_checks[i] > 0) && (dual_high_checks[i] > 0) && (dual_collisions[i] > 0)
+          && (dual_idle_holds[i] > 0);
+    end
+
     $display("%0d errors", errors);
-    if (errors == 0 && dual_checks > 0 && collisions > 0 && single_checks > 0 && holds > 0) begin
+    if (errors == 0 && covered) begin
       $display("TEST PASSED");
     end else begin
+      if (!covered)
+        $display("a unit missed a case: low or high half, write, read-back or collision");
       $display("TEST FAILED");
     end
     $finish;
