@@ -1,5 +1,5 @@
 // =============================================================================
-// yf_clk_gate.sv : latch-based clock gate model
+// yf_clk_gate.sv : clock gate wrapper
 // =============================================================================
 
 module yf_clk_gate (
@@ -9,9 +9,17 @@ module yf_clk_gate (
     output logic o_clk
 );
 
-  // ===========================================================================
-  // Enable latch
-  // ===========================================================================
+  // Synthesis places the integrated clock gate of the library, so that layout
+  // builds and times the clock tree behind a clock-gate cell. Simulation runs
+  // the latch and AND model of that cell.
+`ifdef SYNTHESIS
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (i_clk),
+      .ENA (i_enable),
+      .SE  (i_test_enable),
+      .GCLK(o_clk)
+  );
+`else
   logic enable_latch;
 
   always_latch begin
@@ -21,5 +29,6 @@ module yf_clk_gate (
   end
 
   assign o_clk = i_clk & enable_latch;
+`endif
 
 endmodule
