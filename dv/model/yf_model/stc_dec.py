@@ -4,16 +4,18 @@
 
 import numpy as np
 
+from . import stc
+
 # =============================================================================
 # Component code
 # =============================================================================
 M = 10
 ORDER = (1 << M) - 1
 GF_POLY = 0x409
-N = 1022
-K = 990
-PARITY_W = N - K
-GENERATOR = 0x1_120D_555F
+N = stc.COMPONENT_W
+K = stc.MESSAGE_W
+PARITY_W = stc.PARITY_W
+GENERATOR = stc.G_POLY
 MINIMAL_POLYS = (0x409, 0x40F, 0x50D)
 SYNDROME_W = 3 * M + 2
 
@@ -76,31 +78,6 @@ def syndromes(words):
 def is_codeword(words):
     s1, s3, s5, even, odd = syndromes(words)
     return (s1 == 0) & (s3 == 0) & (s5 == 0) & (even == 0) & (odd == 0)
-
-
-# -----------------------------------------------------------------------------
-# Encoder
-# -----------------------------------------------------------------------------
-def _parity_matrix():
-    matrix = np.zeros((K, PARITY_W), dtype=np.float32)
-    remainder = 1
-    for degree in range(PARITY_W + K):
-        if degree >= PARITY_W:
-            matrix[K - 1 - (degree - PARITY_W)] = (remainder >> (PARITY_W - 1 - np.arange(PARITY_W))) & 1
-        remainder <<= 1
-        if remainder >> PARITY_W & 1:
-            remainder ^= GENERATOR
-    return matrix
-
-
-PARITY_MATRIX = _parity_matrix()
-
-
-def encode(message):
-    """Systematic components from v[0..989] (last axis)."""
-    message = np.asarray(message, dtype=np.uint8)
-    parity = (message.astype(np.float32) @ PARITY_MATRIX).astype(np.int64) & 1
-    return np.concatenate([message, parity.astype(np.uint8)], axis=-1)
 
 
 # =============================================================================
@@ -181,21 +158,15 @@ def decode(words, chunk=4096):
 # =============================================================================
 # Hamming(128,119) inner code
 # =============================================================================
-HAM_N = 128
-HAM_K = 119
-HAM_PARITY_W = HAM_N - HAM_K
+HAM_N = stc.HAM_N
+HAM_K = stc.HAM_K
+HAM_PARITY_W = stc.HAM_PARITY_W
 LLR_MAX = 15
 LRP = 4
 PATTERNS = 1 << LRP
 
 
-def _columns():
-    odd = [value for value in range(1 << HAM_PARITY_W)
-           if bin(value).count("1") % 2 == 1 and bin(value).count("1") >= 3]
-    return np.array(odd[:HAM_K] + [1 << i for i in range(HAM_PARITY_W)], dtype=np.int64)
-
-
-HAM_COLUMNS = _columns()
+HAM_COLUMNS = np.array(stc.inner_columns(), dtype=np.int64)
 HAM_CHECK = ((HAM_COLUMNS[:, None] >> np.arange(HAM_PARITY_W)) & 1).astype(np.float32)
 _HAM_WEIGHTS = (1 << np.arange(HAM_PARITY_W)).astype(np.int64)
 COLUMN_OF = np.full(1 << HAM_PARITY_W, -1, dtype=np.int64)
@@ -207,13 +178,6 @@ def ham_syndrome(bits):
     """9-bit syndrome of words (last axis 128), bit i row i."""
     rows = (np.asarray(bits, dtype=np.float32) @ HAM_CHECK).astype(np.int64) & 1
     return rows @ _HAM_WEIGHTS
-
-
-def ham_encode(data):
-    """Inner codewords from v[0..118] (last axis)."""
-    data = np.asarray(data, dtype=np.uint8)
-    rows = (data.astype(np.float32) @ HAM_CHECK[:HAM_K]).astype(np.int64) & 1
-    return np.concatenate([data, rows.astype(np.uint8)], axis=-1)
 
 
 def chase(llr, fixed=True):

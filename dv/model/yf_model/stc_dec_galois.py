@@ -13,7 +13,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from yf_model import stc_dec  # noqa: E402
+from yf_model import stc, stc_dec  # noqa: E402
 
 # one leading zero makes a component a word of the full-length BCH(1023,993) code
 FULL_N = stc_dec.ORDER
@@ -127,11 +127,11 @@ def self_check(rng, random_count, galois_count, exhaustive, log=print):
     problems = check_code()
 
     messages = rng.integers(0, 2, (64, stc_dec.K), dtype=np.uint8)
-    codewords = stc_dec.encode(messages)
+    codewords = stc.encode_components(messages)
     if (encode(messages[:8]) != codewords[:8]).any():
-        problems.append("model encoder differs from galois polynomial division")
+        problems.append("staircase encoder differs from galois polynomial division")
     if not stc_dec.is_codeword(codewords).all():
-        problems.append("model encoder gives a word with a non-zero syndrome")
+        problems.append("staircase encoder gives a word with a non-zero syndrome")
 
     # syndromes of random words
     words = rng.integers(0, 2, (64, stc_dec.N), dtype=np.uint8)

@@ -21,7 +21,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
-from yf_model import stc_dec, stc_dec_galois  # noqa: E402
+from yf_model import stc, stc_dec, stc_dec_galois  # noqa: E402
 
 N = stc_dec.N
 PARITY_START = stc_dec.K
@@ -79,7 +79,7 @@ def outside_root_word():
 
 def cases(rng, scale):
     messages = rng.integers(0, 2, (48, stc_dec.K), dtype=np.uint8)
-    codewords = np.concatenate([np.zeros((1, N), dtype=np.uint8), stc_dec.encode(messages)])
+    codewords = np.concatenate([np.zeros((1, N), dtype=np.uint8), stc.encode_components(messages)])
     if not stc_dec.is_codeword(codewords).all():
         sys.exit("encoded word is not a codeword")
 
