@@ -137,6 +137,12 @@ ber:
 ber-window:
 	python3 dv/model/yf_ber_window.py $(BER_ARGS)
 
+# Post-FEC BER of the staircase mode against Es/N0, with the inner Chase
+# decoder and the window model. BER_ARGS=--quick takes a few minutes.
+.PHONY: ber-stc
+ber-stc:
+	python3 dv/model/yf_ber_stc.py $(BER_ARGS)
+
 # =============================================================================
 # Formal proofs
 # =============================================================================
