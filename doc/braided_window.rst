@@ -9,13 +9,22 @@ Braided decoder window
 1. Design
 =========
 
-Each lane of the braided decoder keeps its block rows in a circular window
-built from one-port RAMs. Every stage reads all the blocks it needs for one
-slot in a single beat, the first beat of the slot, and writes its results a
-fixed number of beats later. The banks are chosen so that the reads of one
-slot and the writes of one earlier slot always fall in different banks, and no
-bank sees two accesses in one beat. Both lanes have the same arrays and the
-same schedule, and they complete block rows in the same beat.
+Each lane of the braided decoder keeps its block rows in circular rings built
+from the one-port macro ``fakeram7_64x256`` of the ASAP7 platform, reached
+through the RAM wrapper ``yf_ram_1p``. Every RAM access of a slot takes place
+in one of the beats 0 to 3 of some slot, at a position fixed by the agent,
+the array and the slot, so no access depends on the lengths of the slots in
+between. The banks are chosen so that no bank sees two accesses in one beat,
+and the reads of every stage are spread over the four beats. Both lanes have
+the same arrays and the same schedule, and they complete block rows in the
+same beat.
+
+A stage reads its blocks into input registers over beats 0 to 3 and starts
+its engines when the last block has arrived. Results are held in result
+registers and written back in a fixed beat of a fixed later slot. Stage 3
+front decodes of block columns 3 to 7 hand their hard decisions to stage 4
+through registers, so stage 4 reads channel and extrinsic values only for
+block columns 0 to 2.
 
 All times are counted in beats, the accepted line beats after realignment.
 The window advances only on a beat, so a gap in ``i_line_rx_valid`` stretches
@@ -52,16 +61,13 @@ Item                       Value
 5-beat slots               frame rows 0, 8, 15, 23, 31, 39, 46, 54, ...
                            279, 287 (every 7 or 8 slots)
 Frame boundary             rows 287 and 0 are both 5 beats long
-Any 2 consecutive slots    8 to 10 beats
 Any 3 consecutive slots    12 to 14 beats
 Any 4 consecutive slots    16 to 18 beats
 Any 5 consecutive slots    20 to 22 beats
-Any 7 consecutive slots    28 to 30 beats
 =========================  ==========================================
 
-No slot is longer than 5 beats. The first beat of a frame falls into the
-5-beat slot of row 0, and the slot before it (row 287) is also 5 beats long,
-so the frame boundary holds the only pair of adjacent 5-beat slots.
+Beat 4 of a 5-beat slot carries no RAM access. A bank is therefore sized for
+the 4-beat slot, and the fifth beat only lengthens the time between accesses.
 
 3. Arrays and banking
 =====================
@@ -69,69 +75,90 @@ so the frame boundary holds the only pair of adjacent 5-beat slots.
 3.1 Arrays
 ----------
 
-Each lane has the five arrays given in the following table. A RAM word always
-holds one whole 16 x 16 block, and every access reads or writes a whole
-block.
+Each lane has the arrays given in the following table. A RAM word holds one
+field of one whole 16 x 16 block, and every access reads or writes a whole
+field of a block. Every bank is one ``yf_ram_1p`` of depth 64 on the
+``fakeram7_64x256`` shape, 1280 bits wide (five macros side by side at one
+address) for L, BE and FE and 256 bits wide (one macro) for D and G.
 
-=======  =======================================  =====  ========  =======
-Array    Content per position                     Word   Ring      Banks
-=======  =======================================  =====  ========  =======
-LLR      channel LLR, written on arrival          1280   66 rows   48
-BE       back extrinsic, last soft back decode    1280   66 rows   48
-FE       front extrinsic, last soft front decode  1280   66 rows   48
-HD       hard decision and channel sign           512    42 rows   48
-FIN      final hard decision and channel sign     512    16 rows   8
-=======  =======================================  =====  ========  =======
+=====  ========================================  ======  ==============  ==========
+Array  Content per position                      Word    Banks per       Ring
+                                                         block column
+=====  ========================================  ======  ==============  ==========
+L      channel LLR, written on arrival           1280    2               62 rows
+BE     back extrinsic of stage ``t``, one        1280    2               18 rows
+       region per stage                                                  per stage
+FE     front extrinsic, last soft front decode   1280    1               40 rows
+D      hard decision, then final decision        256     2               42 rows
+G      channel sign                              256     1               54 rows
+H      stage 3 front decision, registers         256     none            ``2C-4`` rows
+=====  ========================================  ======  ==============  ==========
 
 Word widths assume ``LLR_W`` = 5 and ``EXT_W`` = 5 (256 positions per
-block). The extrinsic width is a parameter and scales the BE and FE words.
-Inside a HD or FIN word, bit ``16*i + j`` of the decision half and of the
-sign half belongs to row ``i``, column ``j`` of the block.
+block). Inside a D, G or H word, bit ``16*i + j`` belongs to row ``i``,
+column ``j`` of the block. The decision and the channel sign of a block are
+kept in separate arrays because only the decision is ever corrected. The
+stage 3 front extrinsic is not stored, and stage 3 writes no FE.
 
 3.2 Bank and address
 --------------------
 
-Block ``(R, C)`` of a lane is stored as given in the following table.
+Block ``(R, C)`` of a lane is stored as given in the following table. The
+BE region of stage ``t`` is ``t - 1`` (0 to 2), and stage 4 reads region 2.
+H exists for ``C`` = 3 to 7 only.
 
-=================  ===================  ===========================
-Array              Bank                 Address
-=================  ===================  ===========================
-LLR, BE, FE        ``(C, R mod 6)``     ``(R mod 66) div 6`` (0-10)
-HD                 ``(C, R mod 6)``     ``(R mod 42) div 6`` (0-6)
-FIN                ``C``                ``R mod 16`` (0-15)
-=================  ===================  ===========================
+=====  =======================  ======================================
+Array  Bank                     Address
+=====  =======================  ======================================
+L      ``(C, R mod 2)``         ``(R mod 62) div 2`` (0-30)
+BE     ``(C, (R + t) mod 2)``   ``9*(t-1) + (R mod 18) div 2`` (0-26)
+FE     ``C``                    ``R mod 40`` (0-39)
+D      ``(C, R mod 2)``         ``(R mod 42) div 2`` (0-20)
+G      ``C``                    ``R mod 54`` (0-53)
+H      registers of ``C``       ``R mod (2C - 4)``
+=====  =======================  ======================================
 
-The RTL keeps ``R mod 6`` and the address as separate counters per agent, so
-no divide or modulo operator is needed. ``R`` restarts at 0 at every lock
-(section 8), so ring positions follow the row number of the current lock.
+The RTL keeps each ring position as a counter per agent, so no divide or
+modulo operator is needed. ``R`` restarts at 0 at every lock (section 8), so
+ring positions follow the row number of the current lock.
 
 3.3 Why no bank is hit twice
 ----------------------------
 
-Every stage read takes place in beat 0 of a slot. Every write takes place in
-beat 1, 2 or 3 of a slot (section 4.2), so a stage read and a write never
-meet in one beat. All soft writes that share a beat come from the decodes of
-one slot, and so do all hard writes. It remains to show that the accesses of
-one slot to one array and block column use different row classes
-``R mod 6``. The row offsets from the slot number ``s`` are given in the
-following table, with their classes. Classes only need to differ between
-accesses to the same array.
+In slot ``s`` every agent of one block column touches a row at a fixed
+offset from ``s``, so the bank it touches is fixed by the parity of ``s``
+alone. Call ``P`` the bank of a pair whose index has the parity of ``s`` and
+``Q`` the other one. The accesses of one block column in slot ``s`` are
+given in the following table, bank by bank. Every bank has at most one access
+per beat for either parity of ``s``, because the table holds for both.
 
-=====================  ============================  =====================
-Agent                  Row                           ``(row - s) mod 6``
-=====================  ============================  =====================
-Arrival                ``s``                         0
-Stage 2, 3, 4 back     ``s-20``, ``s-40``, ``s-60``  4, 2, 0
-Stage 1, 2, 3 front    ``s-21+2C``, ``s-41+2C``,     3+2C, 1+2C, 5+2C
-                       ``s-61+2C``
-Stage 4 front          ``s-81+2C``                   3+2C
-Stage 5 back, front    ``s-80``, ``s-101+2C``        4, 1+2C
-=====================  ============================  =====================
+=========  ====================  ====================  ====================  ====================
+Bank       Beat 0                Beat 1                Beat 2                Beat 3
+=========  ====================  ====================  ====================  ====================
+L ``P``    stage 4 read (C<3)    stage 2 back read     stage 3 back read     arrival write
+L ``Q``    stage 1 front read    stage 2 front read    stage 3 front read    --
+BE ``P``   stage 1 front read    stage 3 front read    stage 1 back write    stage 3 back write
+BE ``Q``   stage 2 front read    stage 4 read (C<3)    stage 2 back write    --
+FE         stage 1 front write   stage 2 back read     stage 2 front write   stage 3 back read
+                                 (C>=3), stage 4
+                                 read (C<3)
+D ``P``    stage 4 front write   stage 5 back read     stage 5 front write   egress read
+D ``Q``    stage 4 front read    stage 5 front read    stage 4 back write    stage 5 back write
+G          --                    --                    stage 3 front write   egress read
+                                                       (C>=3), stage 4
+                                                       write (C<3)
+=========  ====================  ====================  ====================  ====================
 
-Back rows take the even classes and front rows the odd ones. The three soft
-stages are 20 rows apart, and 20 is not a multiple of 3, so they take
-different classes too. The arrival and stage 4 both use class 0 of LLR, and
-they are kept apart by beat (arrival in beat 1, stage 4 in beat 0).
+The rows behind the table follow from the schedule of section 4. Back rows
+of the soft stages (``s``, ``s-20``, ``s-40``, ``s-60``) share the parity of
+``s`` and front rows (``s-21+2C`` and so on) have the other parity, so L
+splits by row parity. All three BE writes of a slot and all three BE reads
+have odd row offsets, so a plain row parity would put six accesses in one
+bank. Adding the stage number to the row moves stage 2 to the other bank. In
+D a write lands three slots after its decode, so its row has the other
+parity than the read of the same decode, and the egress read of row
+``s-104`` takes the last free beat.
+The checker of section 11 confirms the table on every beat of its run.
 
 4. Schedule
 ===========
@@ -141,62 +168,60 @@ they are kept apart by beat (arrival in beat 1, stage 4 in beat 0).
 
 In slot ``s``, stage ``t`` decodes the 16 components of block row
 ``X = s - 20*(t-1)``. Its back blocks are ``(X, C)`` and its front blocks
-``(X - 21 + 2C, C)`` for ``C`` = 0 to 7. The accesses of slot ``s`` are given
+``(X - 21 + 2C, C)`` for ``C`` = 0 to 7. The reads of slot ``s`` are given
 in the following table. Beats are counted from ``S(s)``.
 
-======================  ======================================  ======  =====
-Agent                   Blocks and arrays                       Access  Beat
-======================  ======================================  ======  =====
-Arrival                 LLR ``(s, C)``                          write   1
-Stage 1 back            LLR from the arrival row buffer         none    0
-Stage 1 front           LLR, BE of front blocks                 read    0
-Stage 2, 3 back         LLR, FE of ``(X, C)``                   read    0
-Stage 2, 3 front        LLR, BE of front blocks                 read    0
-Stage 1, 2, 3 back      BE ``(X, C)``                           write   19
-Stage 1, 2 front        FE of front blocks                      write   19
-Stage 3 front           FE of front blocks, ``C`` >= 3 only     write   19
-Stage 4 back            LLR, BE, FE of ``(X, C)``               read    0
-Stage 4 front           HD of front blocks                      read    0
-Stage 5 back, front     HD of back and front blocks             read    0
-Stage 4 back            HD ``(X, C)``, whole new word           write   11
-Stage 4 front           HD of front blocks                      write   11
-Stage 5 back            HD ``(X, C)``                           write   11
-Stage 5 front           FIN of front blocks                     write   11
-Egress                  FIN ``(s - 101, C)``                    read    12
-======================  ======================================  ======  =====
+================  ==============================  =====  =======  ============
+Reader            Blocks                          Array  Beat     Columns
+================  ==============================  =====  =======  ============
+Stage 1 front     front blocks                    L, BE  0, 0     all
+Stage 2 back      ``(X, C)``                      L, FE  1, 1     all, 3 to 7
+Stage 2 front     front blocks                    L, BE  1, 0     all
+Stage 3 back      ``(X, C)``                      L, FE  2, 3     all
+Stage 3 front     front blocks                    L, BE  2, 1     all
+Stage 4 back      ``(X, C)``                      L, BE  0, 1, 1  0 to 2
+                                                  FE
+Stage 4 front     front blocks                    D      0        all
+Stage 5 back      ``(X, C)``                      D      1        all
+Stage 5 front     front blocks                    D      1        all
+Egress            ``(s - 104, C)``                D, G   3, 3     all
+================  ==============================  =====  =======  ============
 
-Reads that the rules of section 6 make constant are not issued: the FE read
-of stage 1 back and the FE read of stage 2 back for ``C`` = 0, 1 and 2
-return zero. Stage 3 writes no FE for ``C`` = 0, 1 and 2, because stage 4
-has already converted those rows when the write would land, and no decode
-reads it. A stage with ``X < 0`` is idle.
-
-The arrival row buffer must hold row ``s`` until the end of beat 1 of slot
-``s``, because stage 1 takes its back LLRs from it in beat 0 and the arrival
-write is in beat 1.
+Stage 1 back takes its channel values from the arrival row buffer, and its
+front extrinsics are zero. Reads that the rules of section 6 make zero are
+not issued: the FE read of stage 1 back and the FE read of stage 2 back for
+``C`` = 0, 1 and 2. Stage 4 back takes the decisions of columns 3 to 7 from
+H. A stage with ``X < 0`` is idle, and reads of rows below 0 are replaced as
+section 8 gives.
 
 4.2 Where the writes land
 -------------------------
 
-A write is placed by its offset from the start of its own decode slot, so it
-lands in a later slot at a position that depends on the slot lengths between.
-The landing positions are given in the following table. They hold for 4- and
-5-beat slots and for the frame boundary alike.
+A write is placed in a fixed beat of a fixed later slot, counted from the
+slot of its decode. The writes are given in the following table.
 
-=============  ======  ==================  ===========================
-Write          Offset  Lands in slot       Beat in that slot
-=============  ======  ==================  ===========================
-Soft results   19      ``s+4``             3, 2 or 1 (16, 17, 18 beats
-                                           in slots ``s`` to ``s+3``)
-Hard results   11      ``s+2``             3, 2 or 1 (8, 9, 10 beats in
-                                           slots ``s``, ``s+1``)
-Egress read    12      ``s+2`` or ``s+3``  4, 3 or 2 in ``s+2``, or 0 in
-                                           ``s+3``
-Arrival        1       ``s``               1
-=============  ======  ==================  ===========================
+===================  ======  ===========================  =====  ======  ============
+Writer               Array   Block                        Slot   Beat    Columns
+===================  ======  ===========================  =====  ======  ============
+Arrival              L       ``(s, C)``                   s      3       all
+Stage 1 back         BE      ``(X, C)``, region 0         s + 5  2       all
+Stage 1 front        FE      front blocks                 s + 5  0       all
+Stage 2 back         BE      ``(X, C)``, region 1         s + 5  2       all
+Stage 2 front        FE      front blocks                 s + 5  2       all
+Stage 3 back         BE      ``(X, C)``, region 2         s + 5  3       all
+Stage 3 front        G       front blocks                 s + 5  2       3 to 7
+Stage 3 front        H       front blocks                 s      21      3 to 7
+Stage 4 back         D, G    ``(X, C)``                   s + 3  2, 2    all, 0 to 2
+Stage 4 front        D       front blocks                 s + 3  0       all
+Stage 5 back         D       ``(X, C)``                   s + 3  3       all
+Stage 5 front        D       front blocks, final          s + 3  2       all
+===================  ======  ===========================  =====  ======  ============
 
-Only FIN is read outside beat 0, and only by egress, so the egress read never
-meets another read.
+H is a register array, so its entry is written at the end of beat 21
+counted from the start of the decode slot, whatever slot that beat falls in.
+Writes to rows below 0 are dropped. The stage 3 front decisions of columns 0
+to 2 are not written, because stage 4 has converted those rows from L, BE
+and FE before they would land.
 
 5. Round trips
 ==============
@@ -204,70 +229,103 @@ meets another read.
 5.1 Pipeline
 ------------
 
-A stage presents its components to its four engines per lane in four batches
-of four, one component per engine and beat. The beats of a stage relative to
-its slot are given in the following table.
+Each stage presents its components to its four engines per lane in four
+batches of four, one component per engine and beat, from its input
+registers. A stage whose last read is in beat ``r`` presents batch ``k`` in
+beat ``r + 1 + k``, and the result of the last batch is captured at the end
+of beat ``r + 4 + LATENCY``. The beats of each stage are given in the
+following table.
 
-=====================  ============  ============  ===============================
-Beat                   Soft stage    Hard stage    Work
-=====================  ============  ============  ===============================
-0                      read          read          addresses to every bank
-1                      batch 0       batch 0       RAM outputs, history select,
-                                                   transposing select, to engines
-2, 3, 4                batch 1-3     batch 1-3     from the held RAM outputs
-5 to 18                engine        --            ``SOFT_LATENCY`` = 14
-5 to 10                --            engine        ``HARD_LATENCY`` = 6
-15 to 18 / 7 to 10     results       results       captured in result registers
-19                     write         --            BE and FE words
-11                     --            write         HD and FIN words
-=====================  ============  ============  ===============================
+=====  ===========  ==========  ==========  ===========  ==================
+Stage  Reads        Batches     Results     Writable     Round trip (beats)
+                                captured    from
+=====  ===========  ==========  ==========  ===========  ==================
+1      0            1 to 4      15 to 18    19           22 to 24
+2      0 to 1       2 to 5      16 to 19    20           22 to 24
+3      1 to 3       4 to 7      18 to 21    22           22 to 24
+4      0 to 1       2 to 5      8 to 11     12           14 to 16
+5      1            2 to 5      8 to 11     12           14 to 16
+=====  ===========  ==========  ==========  ===========  ==================
 
-Batch ``k`` is presented in beat ``1 + k`` and its result is valid
-``LATENCY`` beats later. The last batch is captured at the end of beat
-``4 + LATENCY`` and written in the next beat. An engine must have exactly
-the latency given, and a shorter engine is padded with beat-enabled delay
-registers. A longer one breaks the schedule.
+Five slots are at least 20 beats, so a soft write in slot ``s + 5`` finds
+its results ready when its beat is at least the writable beat less 20, which
+is why stage 3 writes in beats 2 and 3 only. Three slots are at least 12
+beats, so every hard write in slot ``s + 3`` finds its results ready. The
+round trip is counted from the first read of a decode to its last write, and
+the limit is 25 beats. The start-up slots, in which a decode skips the reads
+of history rows, give round trips one beat shorter. An engine must have exactly the latency given, and a shorter engine
+is padded with beat-enabled delay registers.
 
 Engine registers move only in a beat. The soft engine's pipeline runs on a
 clock gated by its beat enable (``yf_clk_gate``), because the enable would
 otherwise reach about 28,000 registers of each engine. The word decoder uses
 register enables.
 
-Each bank is read at most once per slot, so its read data stays on the macro
-outputs until the next slot and feeds all four batches without input block
-registers. The batch select is combinational from the macro outputs to the
-engine input registers. A register added in the window would grow the hard
-round trip to 12 beats, and section 6.2 would no longer hold.
+The results of slot ``s + 1`` start to arrive before the writes of slot
+``s`` have all taken place, so every stage has two sets of result registers
+used in turn. A macro is read again within the four batches of a stage, so
+every read block is captured in the stage's input registers in the beat after
+its read. The transposing select runs from the input registers to the engine
+input registers. The macro output (about 218 ps after the clock at the slow
+corner) therefore drives only the capture register and its bank select.
 
-The stage 4 path from the macro outputs holds the class select, the
-conversion sum and the batch select. The word decoder therefore registers its
-input word ahead of the syndrome trees, and its outputs have no register. The
-window's result registers take the place of that output register, so the
-decoder keeps its latency of 6 beats and the schedule is unchanged.
+Stage 3 front forms the stage 4 decision of every front position of columns
+3 to 7 as ``L + E_back + E_out < 0``, from the channel and back values it
+read and the extrinsic its engine produced, and captures it in H with the
+result of its last batch. Stage 4 takes H from its first batch on.
 
-5.2 Parameters
+5.2 Registers outside the RAMs
+------------------------------
+
+The registers of one lane outside the RAMs are given in the following table.
+
+===================================  =======================  ==========
+Registers                            Size                     Bits
+===================================  =======================  ==========
+Soft stage input, stage 1            8 front blocks, L, BE    20,480
+Soft stage input, stages 2 and 3     16 blocks, 2 fields      2 x 40,960
+Stage 4 input                        D front, L, BE, FE of    13,568
+                                     columns 0 to 2
+Stage 5 input                        16 D blocks              4,096
+Soft results, stages 1 and 2         BE and FE blocks,        4 x 20,480
+                                     two sets
+Soft results, stage 3                BE blocks, G of columns  2 x 11,520
+                                     3 to 7, two sets
+Hard results, stage 4                D blocks, G of columns   2 x 4,864
+                                     0 to 2, two sets
+Hard results, stage 5                D blocks, two sets       2 x 4,096
+H                                    30 block rows            7,680
+Merge registers                      2 D blocks               512
+Arrival row buffer                   3 rows                   30,720
+===================================  =======================  ==========
+
+The fail flags and the syndrome accumulators of section 9 come on top.
+
+5.3 Parameters
 --------------
 
 The schedule parameters are given in the following table. The checker of
 section 11 takes them from the same values.
 
-=======================  =======  =========================================
-Parameter                Value    Meaning
-=======================  =======  =========================================
-``WIN_CLASSES``          6        row classes per block column
-``WIN_SOFT_ROWS``        66       soft ring, rows per lane
-``WIN_HARD_ROWS``        42       HD ring, rows per lane
-``WIN_FINAL_ROWS``       16       FIN ring, rows per lane
-``WIN_READ_BEAT``        0        beat of every stage read
-``WIN_ARRIVAL_BEAT``     1        beat of the arrival write
-``WIN_SOFT_LATENCY``     14       soft engine latency, beats
-``WIN_HARD_LATENCY``     6        word decoder latency, beats
-``WIN_SOFT_ROUND_TRIP``  19       soft read to write, beats
-``WIN_HARD_ROUND_TRIP``  11       hard read to write, beats
-``WIN_EGRESS_BEAT``      12       egress read after the stage 5 slot start
-``WIN_SOFT_VISIBLE``     4        slots until a soft write is seen
-``WIN_HARD_VISIBLE``     2        slots until a hard write is seen
-=======================  =======  =========================================
+========================  =======  ===========================================
+Parameter                 Value    Meaning
+========================  =======  ===========================================
+``WIN_LLR_ROWS``          62       L ring, rows
+``WIN_BACK_ROWS``         18       BE ring per stage, rows
+``WIN_FRONT_ROWS``        40       FE ring, rows
+``WIN_HARD_ROWS``         42       D ring, rows
+``WIN_SIGN_ROWS``         54       G ring, rows
+``WIN_DECISION_ROWS``     2C-4     H ring of column ``C`` (3 to 7), rows
+``WIN_ARRIVAL_BEAT``      3        beat of the arrival write
+``WIN_SOFT_LANDING``      5        slots from decode to soft write
+``WIN_HARD_LANDING``      3        slots from decode to hard write
+``WIN_SOFT_LATENCY``      14       soft engine latency, beats
+``WIN_HARD_LATENCY``      6        word decoder latency, beats
+``WIN_EGRESS_SLOTS``      104      slots from row ``R`` to its egress read
+``WIN_EGRESS_BEAT``       3        beat of the egress read
+``WIN_SOFT_VISIBLE``      5        slots until a soft write is seen
+``WIN_HARD_VISIBLE``      3        slots until a hard write is seen
+========================  =======  ===========================================
 
 6. Visibility
 =============
@@ -277,25 +335,34 @@ Parameter                Value    Meaning
 
 A read in beat ``b`` sees every write to the same word in a beat before
 ``b``, and no write in beat ``b`` or later. The one-bank-one-access rule
-means no read and write of one bank share a beat.
+means no read and write of one bank share a beat. Because every access sits
+at a fixed beat of a fixed slot, the outcome of every write and read pair is
+the same for every pattern of slot lengths.
 
 6.2 Slot rule
 -------------
 
-For the schedule of section 4, the beat rule gives the same result for every
-slot length pattern, so the reference model can work in slots. A read made by
-a decode in slot ``s`` sees exactly these writes:
+The beat rule gives the following slot rule, which the reference model
+follows. A read made by a decode in slot ``s`` sees exactly these writes:
 
 - an arrival of row ``R`` if ``R < s``, and stage 1 back sees its own row
   through the arrival buffer;
-- a soft write (BE or FE) made by a decode in slot ``s - 4`` or earlier;
-- a hard write (HD) made by a decode in slot ``s - 2`` or earlier;
-- for egress of row ``R`` in slot ``R + 101``, every FIN write of row ``R``.
+- a soft write (BE or FE) made by a decode in slot ``s - 5`` or earlier;
+- a hard write (D) made by a decode in slot ``s - 3`` or earlier;
+- for egress of row ``R`` in slot ``R + 104``, every write of row ``R``.
 
-Writes to one word are applied in the order of their decode slots, and no two
-writes to one word come from the same slot. Two hard writes of one bit in one
-beat never occur in braided mode, so the later-stage rule of the interface
-specification is not exercised here.
+Writes to one word are applied in the order of their decode slots. Every
+close pair of a write and a read of one block is an odd number of slots
+apart, so the rule gives the same values as the earlier rule of 4 and 2
+slots. Soft writes land in slot ``s + 5`` before the only reads of the same
+block in that slot (the FE of column 3 read by the next stage's back decode),
+and stage 4 front writes land in slot ``s + 3`` before stage 5 back reads the
+same block of column 2.
+
+The BE regions of the three stages are separate. A stage's front decode
+reads its own stage's region, which holds the value that the slot rule gives
+for the single BE array of the model, because the next stage's back write of
+the same block is never visible to it.
 
 6.3 Cases that differ from an ordered model
 -------------------------------------------
@@ -312,8 +379,8 @@ Slots  Write, then read                     ``C``  Read sees instead
 3      stage ``t`` FE, stage ``t+1`` back   2      FE of stage ``t-1``
 1, 3   stage 3 FE, stage 4 conversion       1, 2   FE of stage 2
 1      stage ``t`` BE, stage ``t-1`` front  0      BE of stage ``t-1``
-1      stage 4 front HD, stage 5 back       1      HD without those fixes
-1      stage 5 back HD, stage 4 front       0      HD without those fixes
+1      stage 4 front D, stage 5 back        1      D without those fixes
+1      stage 5 back D, stage 4 front        0      D without those fixes
 =====  ===================================  =====  ===========================
 
 Here ``t`` is 1 or 2 for the FE rows and 2 or 3 for the BE row, and the FE
@@ -321,42 +388,64 @@ of stage 0 is zero. Stage 4 and stage 5 still apply their corrections as
 masked writes in slot order, so for ``C`` = 0 a bit corrected by both ends
 with the stage 4 value, and for ``C`` = 1 with the stage 5 value. Within a
 stage every front read sees that stage's back result, because front rows are
-at least 7 slots (28 beats) old. For ``C`` >= 3 (FE) and ``C`` >= 2 (HD) the
-next stage sees the result.
+at least 7 slots old. For ``C`` >= 3 (FE) and ``C`` >= 2 (D) the next stage
+sees the result.
+
+6.4 Stage 4 decisions
+---------------------
+
+The model converts block ``(X, C)`` in slot ``X + 60`` from ``L``, the BE
+of stage 3 and the FE that the slot rule shows. For ``C`` >= 3 that FE is the
+one that stage 3 front wrote in slot ``X + 61 - 2C``, and ``L`` and the BE
+have not changed since stage 3 front read them, so the decision that stage 3
+front places in H is the model's conversion. The H entry is written at the
+end of beat 21 of slot ``X + 61 - 2C`` and is read in beats 2 to 5 of slot
+``X + 60``, which is at least 5 slots later. For ``C`` <= 2 stage 4 reads L,
+BE and FE itself.
 
 7. Hard writes without a write mask
 ===================================
 
-The macros have no write mask, so every HD write stores a whole word. The
-word is the writer's copy with its own corrected bits replaced. The copy is
-normally the writer's own read, because no other write reaches the block
-between that read and the write. The two exceptions are given in the
-following table. In both, the writer takes the whole word that the other
-stage wrote one slot earlier and captured in a 512-bit register per lane.
+The macros have no write mask, so every D write stores a whole word, which is
+the writer's copy with its own corrected bits replaced. The copy is normally
+the writer's own read, because no other write reaches the block between that
+read and the write. The two exceptions are given in the following table. In
+both, the writer takes the whole word that the other stage wrote in the slot
+before and that was captured in a 256-bit merge register per lane.
 
-==========================  ========  ===================================
+==========================  ========  =====================================
 Writer                      ``C``     Copy taken from
-==========================  ========  ===================================
-Stage 4 front, slot ``s``   0         stage 5 back HD write of slot ``s-1``
-Stage 5 back, slot ``s``    1         stage 4 front HD write of slot ``s-1``
-==========================  ========  ===================================
+==========================  ========  =====================================
+Stage 4 front, slot ``s``   0         stage 5 back D write of slot ``s-1``,
+                                      landed in beat 3 of slot ``s + 2``
+Stage 5 back, slot ``s``    1         stage 4 front D write of slot ``s-1``,
+                                      landed in beat 0 of slot ``s + 2``
+==========================  ========  =====================================
 
-This gives exactly the masked write of interface section 9.7, including the
-channel sign half, which no decode changes. Stage 4 back writes a new word
-(the decisions of its conversion with its own corrections, and the channel
-signs), because the row has no HD content before it. Stage 5 front writes
-the final word to FIN instead of HD, because no decode touches the block
-afterwards. The memory wrapper is driven with an all-ones mask.
+This gives exactly the masked write of interface section 9.7. Stage 4 back
+writes a new word (the decisions from H or from its conversion with its own
+corrections), because the row has no D content before it. Stage 5 front
+writes the final word in place, and only egress reads it afterwards. The
+channel signs sit in G, which is written once per block and never corrected,
+so the merge covers the decision only. Two hard writes of one word never
+share a beat, so the later-stage rule of the interface specification is not
+exercised.
+
+The merge is tested at three levels. The checker of section 11 replays every
+D write against words tagged with their writers and compares each word with
+the masked write in slot order. ``test_window`` builds both cases in the
+model, and ``brd_dec_overwrite`` compares the decoder with the model where
+stage 5 corrects a column that stage 4 then rejects.
 
 8. Flush, relock and history
 ============================
 
 A flush (loss of lock, loss of signal or ``CTRL.RX_SOFT_RESET``) clears the
-valid bits of every stage pipeline, the merge registers, the fail flags and
-the row counters. Every access that has not yet taken place is cancelled,
-writes in flight included. RAM contents are not cleared. At the next lock,
-row 0 is the first row of the first frame, and slot 0 starts as in
-section 2.1.
+valid bits of every stage pipeline, the result and merge registers, H, the
+fail flags and the row counters. Every access that has not yet taken place is
+cancelled, writes in flight included. RAM contents are not cleared. At the
+next lock, row 0 is the first row of the first frame, and slot 0 starts as
+in section 2.1.
 
 Rows below 0 are history. They are never read or written. A read of a
 history block is replaced by the constants given in the following table, and
@@ -366,9 +455,9 @@ take place.
 ===========================  ================================================
 Field                        History value
 ===========================  ================================================
-LLR                          +15, with the block's history flag set
+L                            +15, with the block's history flag set
 BE, FE                       0
-HD decision, channel sign    0, 0
+D decision, G sign           0, 0
 ===========================  ================================================
 
 A soft engine treats a position with the history flag as a certain zero, with
@@ -383,26 +472,26 @@ The window keeps one fail flag per row and lane in registers. The flag of row
 ``R`` is set when a stage 5 decode fails for a component ``(R, r)`` (slot
 ``R + 80``) or for a component ``(R + 21 - 2C, r)``, ``C`` = 0 to 7, which
 holds bits of row ``R`` as front bits (slots ``R + 87`` to ``R + 101``). A
-stage 5 outcome is valid in beat 10 of its slot and is applied in beat 11.
-The flag of row ``R`` is complete after beat 11 of slot ``R + 101`` and is
-handed to egress with the FIN read in beat 12. Flags of rows ``s - 101`` to
-``s - 80`` are live in slot ``s``, so 22 flags per lane are kept. Components
-whose rows are history contribute nothing.
+stage 5 outcome is valid at the end of beat 11 of its slot and is applied in
+beat 12. The flag of row ``R`` is complete after beat 12 of slot ``R + 101``
+and is handed to egress with the D read in beat 3 of slot ``R + 104``. Flags
+of rows ``s - 104`` to ``s - 80`` are live in slot ``s``, so 25 flags per
+lane are kept. Components whose rows are history contribute nothing.
 
-Every block of row ``R`` has had its last write when egress reads it from
-FIN, and so have the front blocks of every component ``(R, r)``, which left
-earlier. The window therefore checks every component on its final decisions
-as its rows leave, with 17-bit partial-syndrome accumulators like those of
-the encoder. When row ``R`` is read, column ``c`` of its block ``(R, C)``
-adds the front bits ``16*C`` to ``16*C + 15`` of component
-``(R + 21 - 2C, c)``, and row ``r`` of the row adds the back bits of
-component ``(R, r)``, which completes it. Each contribution is the bit times
-its syndrome column: the 16 bits of ``(S1, S3)`` and the parity. A
-completed component with a non-zero syndrome or parity fails, and its back
-row ``R`` is flagged in the same read, because back bits are the last to
-change. History rows contribute zero. The number of such failures of the
-row pair is handed to egress with the row (``o_row_uncorrectable``), and 22
-block rows of 16 accumulators per lane are live.
+Every block of row ``R`` has had its last write when egress reads it, and so
+have the front blocks of every component ``(R, r)``, which left earlier. The
+window therefore checks every component on its final decisions as its rows
+leave, with 17-bit partial-syndrome accumulators like those of the encoder.
+When row ``R`` is read, column ``c`` of its block ``(R, C)`` adds the front
+bits ``16*C`` to ``16*C + 15`` of component ``(R + 21 - 2C, c)``, and row
+``r`` of the row adds the back bits of component ``(R, r)``, which completes
+it. Each contribution is the bit times its syndrome column: the 16 bits of
+``(S1, S3)`` and the parity. A completed component with a non-zero syndrome
+or parity fails, and its back row ``R`` is flagged in the same read, because
+back bits are the last to change. History rows contribute zero. The number
+of such failures of the row pair is handed to egress with the row
+(``o_row_uncorrectable``), and 22 block rows of 16 accumulators per lane are
+live.
 
 The fail flag handed to egress is the flag above, or the final check, or the
 row index rule: every row ``R`` below 21 of a lock is flagged.
@@ -410,35 +499,35 @@ row index rule: every row ``R`` below 21 of a lock is flagged.
 10. Latency
 ===========
 
-The egress read of row ``R`` takes place in beat 12 of slot ``R + 101``. From
-the line beat that completes row ``R``, this is 430 to 431 beats. A host beat
+The egress read of row ``R`` takes place in beat 3 of slot ``R + 104``. From
+the line beat that completes row ``R``, this is 433 to 435 beats. A host beat
 can leave only when the last block row holding its bits has left the window.
 From the first line beat carrying a bit of a host beat to that egress read,
-the worst case over the 999 host beats of a frame is 437 beats. Both figures
-were measured by ``python3 dv/model/yf_win_check.py``.
+the worst case over the 999 host beats of a frame is 440 beats. Both figures
+were measured by ``make schedule``.
 
 With the line valid in every cycle, beats equal cycles. The budget from
 ``i_line_rx_llr`` to ``o_rx_tdata`` is given in the following table. Only the
-window entry is measured; the other entries are allocations for the ingress
-and egress designs.
+window entry is measured; the other entries are allocations for the ingress,
+decoder and egress designs.
 
 ==============================================  =======  ===========
 Step                                            Cycles   Kind
 ==============================================  =======  ===========
 Input register, realignment, lane split         6        allocation
-Window, first line beat to egress read          437      measured
-FIN read data                                   1        schedule
+Window, first line beat to egress read          440      measured
+D and G read data                               1        schedule
+Decoder input register, final check, counts     4        allocation
 Host beat assembly and descrambler              12       allocation
 Output register and RX FIFO                     4        allocation
-Total                                           460
+Total                                           467
 Limit (line in to host out, braided mode)       512
-Margin                                          52
+Margin                                          45
 ==============================================  =======  ===========
 
-In the RTL the decoder's input register and the final check and counts after
-the FIN read add four cycles to this budget, which leaves a margin of 48.
-The top level measures 452 to 456 cycles from the first line beat of a host
-beat to the host beat (``make test ONLY=rx_latency``).
+The latency stays fixed because every position in the schedule is fixed in
+beats. The top-level figure of ``make test ONLY=rx_latency`` is to be
+measured again once the window RTL follows this schedule.
 
 11. Storage and checks
 ======================
@@ -446,55 +535,71 @@ beat to the host beat (``make test ONLY=rx_latency``).
 11.1 Storage
 ------------
 
-The storage per lane is given in the following table. The macro counts assume
-that the kit generates any shape of at most 4,096 bits.
+The storage of one lane is given in the following table, for the run of
+``make schedule`` over the steady part of its first lock. Every macro is
+``fakeram7_64x256`` with a Liberty area of 1517.411 um2. Words used are the
+words that the rings address. Accesses per macro and beat count every beat,
+the fifth beat of a slot included.
 
-=======  ==========  ===============  =========  ==========
-Array    Bits        Bank shape       Macros     Banks
-=======  ==========  ===============  =========  ==========
-LLR      675,840     4 x (320 x 11)   192        48
-BE       675,840     4 x (320 x 11)   192        48
-FE       675,840     4 x (320 x 11)   192        48
-HD       172,032     1 x (512 x 7)    48         48
-FIN      65,536      2 x (256 x 16)   16         8
-Total    2,265,088                    640        200
-=======  ==========  ===============  =========  ==========
+=======  ======  =======  ==============  ============  =================
+Array    Banks   Macros   Words used      Area (um2)    Accesses per
+                          / provided                    macro and beat
+=======  ======  =======  ==============  ============  =================
+L        16      80       2480 / 5120     121,393       0.771
+BE       16      80       2160 / 5120     121,393       0.771
+FE       8       40       1600 / 2560     60,696        0.968
+D        16      16       336 / 1024      24,279        0.968
+G        8       8        432 / 512       12,139        0.484
+Total    64      224      7008 / 14336    339,900       0.810
+=======  ======  =======  ==============  ============  =================
 
-Both lanes together hold 4,530,176 bits in 1,280 macros and 400 banks. The
-soft ring holds 66 rows, 4 more than the 62 that the lifetimes need, because
-the ring must be a multiple of the 6 row classes. Outside the RAMs, each lane
-holds result registers of 20,480 bits per soft stage and 8,192 bits per hard
-stage, two merge registers of 512 bits and 22 fail flags. The RTL also
-keeps the channel signs of each hard stage in registers, about 12.5 kbit per
-lane and hard stage in all, and an arrival row buffer of 30,720 bits per
-lane.
+Both lanes use 448 macros with an area of 679,800 um2 (0.680 mm2), 49
+percent of their words and 81 percent of their beats. Every bank has at most
+four accesses in a slot. The two L banks of a column and the two BE banks
+each hold half of a ring, so they fill about half their words. A smaller
+soft macro would fill better but give fewer bits per access, and the
+bandwidth of the soft arrays sets the bank count, because a soft word is
+accessed about every 9 slots and lives about 60. H (7,680 bits) and the other
+registers of section 5.2 are not in macros, and every register array holds
+at most 4,096 bits.
 
 11.2 Schedule checker
 ---------------------
 
 ``dv/model/yf_win_check.py`` builds every access of one lane from the
-values of section 5.2 over start-up, four whole frames, a flush in the
-middle of a frame (in-flight accesses cancelled), a relock and four more whole
-frames. It replays the accesses in beat order against RAM words tagged with
-the writer, and its checks are given in the following table. It exits 0 only
-if all of them pass. ``--self-test`` also runs deliberately broken copies of
-the schedule, which must all fail.
+tables of sections 3 and 4 and the values of section 5.3 over start-up,
+four whole frames, a flush in the middle of a frame (in-flight accesses
+cancelled), a relock and four more whole frames. It replays the accesses in
+beat order against RAM words tagged with the writer, and its checks are given
+in the following table. ``make schedule`` runs it with ``--self-test``,
+which also runs deliberately broken copies of the schedule that must all
+fail, and exits 0 only if every check passes and every broken copy is caught.
 
 ==============  =========================================================
 Check           Rule
 ==============  =========================================================
-bank            at most one access per bank and beat
+bank            at most one access per bank and beat, none in beat 4 of
+                a slot
 visibility      every issued read returns the writes of the slot rule,
-                from the same row and lock, and every substituted read
-                has no visible write
-merge           every HD word written equals the masked write result
+                from the same row and lock, every substituted read has no
+                visible write, and egress reads after the final write
+conversion      every H entry is ready for stage 4 and equals the model's
+                conversion of section 6.4
+merge           every D word written equals the masked write result
 pairs           every close write and read pair has one outcome for all
-                slot lengths, equal to the slot rule
+                slot lengths
 within          every front read sees its stage's own back result
-ring            rows sharing a ring entry never overlap in time, across the
+ring            rows sharing a word never overlap in time, across the
                 flush included
-pipeline        round trips at most 25 beats, egress after the last write
+pipeline        every write finds its results ready, round trips at most
+                25 beats
 ==============  =========================================================
+
+The broken copies move the arrival write into a read beat, write the stage 1
+FE after the stage 2 read, land soft writes one slot early and a stage 4
+front write in slot ``s + 2``, put all BE regions on plain row parity,
+shorten the L, FE, D, G and H rings, drop either merge, widen
+either visibility, and read egress one slot early.
 
 The checker does not model data values, engine contents, the second lane
 (which has the same schedule), cycles between beats, the ingress and egress
