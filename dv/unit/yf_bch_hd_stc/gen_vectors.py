@@ -77,6 +77,40 @@ def outside_root_word():
     return np.array([(remainder >> (N - 1 - k)) & 1 for k in range(N)], dtype=np.uint8)
 
 
+def positions_of(locators):
+    """Bit positions of locators alpha^e, or None when one is no locator of the word."""
+    exponents = [int(stc_dec.LOG[x]) for x in locators]
+    if any(x == 0 for x in locators) or any(e > N - 1 for e in exponents) or len(set(exponents)) < len(exponents):
+        return None
+    return [N - 1 - e for e in exponents]
+
+
+def syndrome_inverse():
+    """GF(2) inverse of the check rows restricted to the 32 parity bits."""
+    matrix = stc_dec.SYNDROME_MATRIX[PARITY_START:].T.astype(np.uint8)
+    size = len(matrix)
+    work = np.concatenate([matrix, np.eye(size, dtype=np.uint8)], axis=1)
+    for column in range(size):
+        pivot = column + int(np.flatnonzero(work[column:, column])[0])
+        work[[column, pivot]] = work[[pivot, column]]
+        for row in np.flatnonzero(work[:, column]):
+            if row != column:
+                work[row] ^= work[column]
+    return work[:, size:]
+
+
+SYNDROME_INVERSE = syndrome_inverse()
+
+
+def word_with_syndrome(s1, s3, s5, even, odd):
+    """A word, nonzero in the parity bits only, with the given syndromes."""
+    target = np.concatenate([(np.array([s1, s3, s5])[:, None] >> np.arange(stc_dec.M)).reshape(-1) & 1,
+                             [even, odd]]).astype(np.int64)
+    word = np.zeros(N, dtype=np.uint8)
+    word[PARITY_START:] = (SYNDROME_INVERSE.astype(np.int64) @ target) & 1
+    return word
+
+
 def cases(rng, scale):
     messages = rng.integers(0, 2, (48, stc_dec.K), dtype=np.uint8)
     codewords = np.concatenate([np.zeros((1, N), dtype=np.uint8), stc.encode_components(messages)])
@@ -152,6 +186,45 @@ def cases(rng, scale):
         for e in random_patterns(rng, weight, 20):
             add(pick() ^ outside, e, NOT_A_PATTERN, "outside_root_plus")
 
+    # patterns that reach the special branches of the locator solution, with
+    # D = S1^3 + S3 and A = S1^5 + S5
+    omega = int(stc_dec.EXP[341])
+    for e in range(341):
+        group = positions_of([int(stc_dec.EXP[e]), int(stc_dec.EXP[e + 341]), int(stc_dec.EXP[e + 682])])
+        add(pick(), pattern(group) if group else pattern([N - 1 - e, N - 1 - e - 341]),
+            3 if group else 2, "omega_triple" if group else "omega_pair")
+    for _ in range(100 * scale):
+        e = int(rng.integers(stc_dec.ORDER))
+        pair = positions_of([int(stc_dec.EXP[e]), int(stc_dec.EXP[(e + 341) % stc_dec.ORDER])])
+        if pair:
+            add(pick(), pattern(pair), 2, "omega_pair")
+    made = 0
+    while made < 150 * scale:
+        s1 = int(rng.integers(1, 1 << stc_dec.M))
+        beta = int(rng.integers(1, 1 << stc_dec.M))
+        roots = [s1 ^ int(stc_dec.gf_mul(beta, stc_dec.gf_pow(omega, i))) for i in range(3)]
+        triple = positions_of(roots)
+        if triple:
+            add(pick(), pattern(triple), 3, "cube_triple")
+            made += 1
+
+    # words of chosen syndromes
+    field = 1 << stc_dec.M
+    for _ in range(600 * scale):
+        values = rng.integers(0, field, 3)
+        add(pick() ^ word_with_syndrome(*values, *rng.integers(0, 2, 2)), pattern([]),
+            NOT_A_PATTERN, "syndrome_random")
+    for _ in range(60 * scale):
+        s1 = int(rng.integers(0, field))
+        s5 = int(rng.integers(1, field)) ^ int(stc_dec.gf_pow(s1, 5))
+        add(pick() ^ word_with_syndrome(s1, int(stc_dec.gf_pow(s1, 3)), s5, *rng.integers(0, 2, 2)),
+            pattern([]), NOT_A_PATTERN, "syndrome_d_zero")
+    for _ in range(200 * scale):
+        s1 = int(rng.integers(0, field))
+        s3 = int(rng.integers(0, field))
+        add(pick() ^ word_with_syndrome(s1, s3, int(stc_dec.gf_pow(s1, 5)), *rng.integers(0, 2, 2)),
+            pattern([]), NOT_A_PATTERN, "syndrome_a_zero")
+
     # random words
     for _ in range(50 * scale):
         add(rng.integers(0, 2, N, dtype=np.uint8), pattern([]), NOT_A_PATTERN, "random_word")
@@ -201,6 +274,9 @@ def main():
         sys.exit("model decodes a pattern of four errors")
     if not fail[np.isin(labels, ["bch_only", "outside_root"])].all():
         sys.exit("model decodes a word with a broken parity or an outside root")
+    d_zero = labels == "syndrome_d_zero"
+    if not fail[d_zero].all():
+        sys.exit("model decodes a word with S3 = S1^3 and S5 != S1^5")
     if not stc_dec.is_codeword(word[~fail]).all():
         sys.exit("model returns a word that is not a codeword")
 
