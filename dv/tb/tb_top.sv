@@ -990,6 +990,300 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // Staircase transmit tests
+  // ===========================================================================
+  // Every segment is compared with the model by yf_tx_check.py, which is told
+  // the mode of each start. STATUS.TX_MODE is only read while the transmit
+  // direction runs.
+  localparam logic [31:0] CTRL_STC_RUN = CTRL_TX_RUN | (32'h1 << CTRL_MODE);
+  localparam logic [31:0] STATUS_BRD_LINE = 32'h1 << STATUS_TX_ACTIVE;
+  localparam logic [31:0] STATUS_STC_LINE = STATUS_BRD_LINE | (32'h1 << STATUS_TX_MODE);
+
+  task automatic expect_line_status(input string when, input logic [31:0] expected);
+    logic [31:0] data;
+    reg_read(REG_STATUS, data);
+    check_equal($sformatf("STATUS.TX_ACTIVE and TX_MODE %s", when), data & 32'h3, expected);
+  endtask
+
+  // ===========================================================================
+  // stc_frames: two staircase frames against the model
+  // ===========================================================================
+  task automatic test_stc_frames();
+    longint        underruns;
+    logic   [31:0] data;
+
+    u_host.enable = 1'b1;
+    tx_start(CTRL_STC_RUN);
+    wait_cycles(20);
+    expect_line_status("after a staircase start", STATUS_STC_LINE);
+    wait_line_beats(2 * STC_FRAME_BEATS + 8);
+
+    expect_line_status("in the third staircase frame", STATUS_STC_LINE);
+    read_underruns(1'b0, underruns);
+    check(underruns == 0, $sformatf("CNT_TX_UNDERRUNS is %0d with the host ahead", underruns));
+    log_underruns(0, 0, underruns);
+    reg_read(REG_INT_STATUS, data);
+    check_equal("INT_STATUS with the host ahead", data, 0);
+    check(irq === 1'b0, "o_irq high without a cause");
+    $display("host beats: %0d accepted, valid in %0d cycles, %0d stall cycles", u_host.accepted,
+             u_host.valid_cycles, u_host.stall_cycles);
+  endtask
+
+  // ===========================================================================
+  // stc_backpressure: continuous host in staircase mode
+  // ===========================================================================
+  task automatic test_stc_backpressure();
+    int unsigned low_ready = 0;
+    int unsigned offered_low = 0;
+    longint      underruns;
+
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+    tx_start(CTRL_STC_RUN);
+
+    while (u_line.last_segment != segment || u_line.segment_beats < STC_FRAME_BEATS + 200) begin
+      @(posedge clk);
+      if (tx_tvalid && !tx_tready) offered_low++;
+      if (!tx_tready) low_ready++;
+    end
+    $display("ready low in %0d cycles, %0d of them with valid high, %0d beats accepted", low_ready,
+             offered_low, u_host.accepted);
+    check(offered_low > 0, "o_tx_tready never went low under a continuous host");
+    check(u_host.accepted > STC_FRAME_HOST_BEATS, "too few host beats accepted in one frame");
+    expect_line_status("under backpressure", STATUS_STC_LINE);
+    read_underruns(1'b0, underruns);
+    log_underruns(0, 0, underruns);
+  endtask
+
+  // ===========================================================================
+  // stc_underrun: host pause in mid traffic
+  // ===========================================================================
+  task automatic test_stc_underrun();
+    longint      underruns;
+    int unsigned pause;
+
+    reg_write(REG_INT_ENABLE, INT_UNDERRUN);
+    tx_start(CTRL_STC_RUN);
+
+    // leading zero beats are never counted
+    wait_cycles(300);
+    read_underruns(1'b0, underruns);
+    check(underruns == 0, $sformatf("%0d underruns counted before the first host beat", underruns));
+    reg_expect("INT_STATUS before the first host beat", REG_INT_STATUS, 0);
+    check(irq === 1'b0, "o_irq high before the first host beat");
+    u_host.enable = 1'b1;
+
+    wait_line_beats(1000 + $urandom_range(0, 300));
+    reg_expect("INT_STATUS with the host ahead", REG_INT_STATUS, 0);
+    check(irq === 1'b0, "o_irq high with the host ahead");
+
+    pause = 150 + $urandom_range(0, 100);
+    $display("host pause of %0d cycles from cycle %0d", pause, cycle);
+    u_host.enable = 1'b0;
+    wait_cycles(pause);
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+
+    wait_cycles(20);
+    check(irq === 1'b1, "o_irq low after counted underruns with INT_ENABLE bit 0 set");
+    reg_expect("INT_STATUS after the pause", REG_INT_STATUS, INT_UNDERRUN);
+
+    wait_line_beats(STC_FRAME_BEATS + 300);
+    read_underruns(1'b0, underruns);
+    check(underruns > 0, "no underrun counted after a host pause");
+    log_underruns(0, 0, underruns);
+  endtask
+
+  // ===========================================================================
+  // stc_reset_rst_n: hardware reset in mid staircase traffic
+  // ===========================================================================
+  task automatic test_stc_reset_rst_n();
+    longint underruns;
+    longint release_cycle;
+
+    u_host.enable = 1'b1;
+    tx_start(CTRL_STC_RUN);
+    wait_line_beats(900 + $urandom_range(0, 400));
+
+    // Reset for four cycles, with a write whose setup phase is in the first
+    // cycle after it.
+    u_line.stop_allowed <= 1'b1;
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+    fork
+      u_apb.write(REG_INT_ENABLE, INT_UNDERRUN);
+      begin
+        @(posedge clk);
+        check(tx_tready === 1'b0, "o_tx_tready high in the first cycle after i_rst_n");
+        check(line_tx_valid === 1'b0, "o_line_tx_valid high in the first cycle after i_rst_n");
+        check(tx_tvalid === 1'b1, "host did not offer a beat in the first cycle after i_rst_n");
+      end
+    join
+    check(u_apb.access_cycle == release_cycle + 1, $sformatf(
+          "APB access phase ended in cycle %0d, expected %0d after a setup phase in the first cycle after reset",
+          u_apb.access_cycle,
+          release_cycle + 1
+          ));
+
+    reg_expect("INT_ENABLE written in the first cycle", REG_INT_ENABLE, INT_UNDERRUN);
+    reg_expect("CTRL after i_rst_n", REG_CTRL, 0);
+    reg_expect("STATUS after i_rst_n", REG_STATUS, 0);
+    read_underruns(1'b0, underruns);
+    check(underruns == 0, "CNT_TX_UNDERRUNS not cleared by i_rst_n");
+    expect_tx_idle(50, "with TX_ENABLE cleared by i_rst_n");
+
+    tx_start(CTRL_STC_RUN);
+    wait_line_beats(STC_FRAME_BEATS + 300);
+    expect_line_status("after the restart", STATUS_STC_LINE);
+    read_underruns(1'b0, underruns);
+    log_underruns(1, 1, underruns);
+  endtask
+
+  // ===========================================================================
+  // stc_reset_soft: RX and then TX soft reset in mid staircase traffic
+  // ===========================================================================
+  localparam logic [31:0] CTRL_STC_BOTH = CTRL_STC_RUN | (32'h1 << CTRL_RX_ENABLE);
+
+  task automatic test_stc_reset_soft();
+    logic   [31:0] data;
+    longint        kept;
+    longint        underruns;
+    int            tx_low;
+    int            late_transfers;
+
+    reg_write(REG_INT_ENABLE, INT_UNDERRUN);
+    u_host.enable = 1'b1;
+    tx_start(CTRL_STC_BOTH);
+    wait_line_beats(500 + $urandom_range(0, 200));
+
+    // RX soft reset alone, released with an access right after it, while
+    // the line output keeps running
+    tx_low = 0;
+    fork
+      begin
+        u_apb.write(REG_CTRL, CTRL_STC_BOTH | (32'h1 << CTRL_RX_SOFT_RESET));
+        wait_cycles(20);
+        u_apb.write(REG_CTRL, CTRL_STC_BOTH);
+        fork
+          reg_expect("CTRL right after the RX soft reset", REG_CTRL, CTRL_STC_BOTH);
+          begin
+            @(posedge clk);
+            check(line_tx_valid === 1'b1,
+                  "o_line_tx_valid low in the first cycle after the RX soft reset");
+          end
+        join
+      end
+      repeat (40) begin
+        @(posedge clk);
+        tx_low += int'(line_tx_valid !== 1'b1);
+      end
+    join
+    check(tx_low == 0, $sformatf("o_line_tx_valid low in %0d cycles around the RX soft reset",
+                                 tx_low));
+    expect_line_status("after the RX soft reset", STATUS_STC_LINE);
+
+    // counted underruns that the TX soft reset must keep
+    u_host.enable = 1'b0;
+    wait_cycles(40);
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+    wait_cycles(200);
+    read_underruns(1'b0, kept);
+    check(kept > 0, "no underrun counted after a host pause");
+    log_underruns(0, 0, kept);
+    wait_line_beats(1100 + $urandom_range(0, 300));
+
+    // TX soft reset alone with the host offering
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, CTRL_STC_BOTH | (32'h1 << CTRL_TX_SOFT_RESET));
+    late_transfers = int'(tx_tvalid && tx_tready);
+    @(posedge clk);
+    late_transfers += int'(tx_tvalid && tx_tready);
+    $display("%0d host transfers in the access phase of the soft reset and the cycle after",
+             late_transfers);
+    expect_tx_idle(30, "after TX_SOFT_RESET");
+
+    reg_expect("CTRL in TX soft reset", REG_CTRL, CTRL_STC_BOTH | (32'h1 << CTRL_TX_SOFT_RESET));
+    reg_read(REG_STATUS, data);
+    check(!data[STATUS_TX_ACTIVE], "STATUS.TX_ACTIVE set in TX soft reset");
+    reg_expect("INT_STATUS kept by the soft reset", REG_INT_STATUS, INT_UNDERRUN);
+    read_underruns(1'b0, underruns);
+    check(underruns == kept, $sformatf(
+          "CNT_TX_UNDERRUNS %0d after the soft reset, %0d before", underruns, kept));
+    reg_write(REG_INT_STATUS, INT_UNDERRUN);
+
+    // restart with an access and the host offering right after it
+    tx_start(CTRL_STC_BOTH);
+    fork
+      reg_expect("CTRL right after the TX restart", REG_CTRL, CTRL_STC_BOTH);
+      begin
+        @(posedge clk);
+        check(tx_tready === 1'b0, "o_tx_tready high in the first cycle after the restart");
+        check(tx_tvalid === 1'b1, "host did not offer a beat in the first cycle after the restart");
+      end
+    join
+
+    wait_line_beats(STC_FRAME_BEATS + 300);
+    expect_line_status("after the TX restart", STATUS_STC_LINE);
+    read_underruns(1'b0, underruns);
+    check(underruns == kept, "zero beats before the first host beat after a restart were counted");
+    reg_expect("INT_STATUS after the restart", REG_INT_STATUS, 0);
+    log_underruns(0, 1, underruns);
+  endtask
+
+  // ===========================================================================
+  // tx_mode_change: braided, staircase and braided again
+  // ===========================================================================
+  // Each change of CTRL.MODE is written while the transmit direction runs and
+  // must leave the line alone until the next start.
+  task automatic test_tx_mode_change();
+    longint underruns;
+
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(300 + $urandom_range(0, 300));
+    expect_line_status("in braided mode", STATUS_BRD_LINE);
+
+    reg_write(REG_CTRL, CTRL_STC_RUN);
+    wait_cycles(20);
+    expect_line_status("after CTRL.MODE set while running", STATUS_BRD_LINE);
+    wait_line_beats(BRD_FRAME_BEATS + 100);
+    expect_line_status("a frame after CTRL.MODE was set", STATUS_BRD_LINE);
+
+    // stop, then start in staircase mode
+    u_line.stop_allowed <= 1'b1;
+    reg_write(REG_CTRL, 32'h1 << CTRL_MODE);
+    @(posedge clk);
+    expect_tx_idle(20, "after TX_ENABLE cleared");
+    tx_start(CTRL_STC_RUN);
+    wait_cycles(20);
+    expect_line_status("after the staircase start", STATUS_STC_LINE);
+    wait_line_beats(STC_FRAME_BEATS + 200);
+
+    reg_write(REG_CTRL, CTRL_TX_RUN);
+    wait_cycles(20);
+    expect_line_status("after CTRL.MODE cleared while running", STATUS_STC_LINE);
+    wait_line_beats(STC_FRAME_BEATS + 400);
+
+    // stop by the soft reset, then start in braided mode with the same write
+    // that clears it
+    u_line.stop_allowed <= 1'b1;
+    reg_write(REG_CTRL, CTRL_TX_SOFT);
+    @(posedge clk);
+    expect_tx_idle(20, "after TX_SOFT_RESET");
+    tx_start(CTRL_TX_RUN);
+    wait_cycles(20);
+    expect_line_status("after the braided restart", STATUS_BRD_LINE);
+    wait_line_beats(BRD_FRAME_BEATS + 100);
+
+    read_underruns(1'b0, underruns);
+    log_underruns(0, 2, underruns);
+  endtask
+
+  // ===========================================================================
   // Receive port outside the receive tests
   // ===========================================================================
   a_rx_idle :
@@ -1051,6 +1345,12 @@ module tb_top;
       "rx_counters": test_rx_counters();
       "rx_mode_switch": test_rx_mode_switch();
       "reset_domains": test_reset_domains();
+      "stc_frames": test_stc_frames();
+      "stc_backpressure": test_stc_backpressure();
+      "stc_underrun": test_stc_underrun();
+      "stc_reset_rst_n": test_stc_reset_rst_n();
+      "stc_reset_soft": test_stc_reset_soft();
+      "tx_mode_change": test_tx_mode_change();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
 
