@@ -20,18 +20,25 @@ export YF_SIM_BUILD YF_SIM_RUN YF_SIM_RANDOM_INIT
 # Elaboration check
 # =============================================================================
 # Latches, combinational loops and undriven or multiply driven nets are
-# refused. The clock gate is a black box because its model holds a latch.
+# refused. The clock gate is a black box because its model holds a latch, and
+# so are the RAM macros, whose models are for simulation. The clock gate cell
+# of the library is declared for the check from its pins.
 ELAB_TOOL  := gatesyn
 ELAB_TOP   ?= yf_top
 ELAB_FILES ?= rtl/yf_top.f
 ELAB_DIR   := build/elab
+ELAB_BOXES  = yf_clk_gate $(SYNTH_MACROS)
+ELAB_CELLS  = $(ELAB_DIR)/cells.sv
 
 .PHONY: elab
 elab:
 	@command -v $(ELAB_TOOL) > /dev/null || { echo "elab: $(ELAB_TOOL) not found"; exit 1; }
 	@test -f $(ELAB_FILES) || { echo "elab: missing $(ELAB_FILES)"; exit 1; }
 	@mkdir -p $(ELAB_DIR)
-	$(ELAB_TOOL) lint --top $(ELAB_TOP) --rules chip --no-latches --blackbox yf_clk_gate \
+	@echo 'module ICGx1_ASAP7_75t_R (input CLK, input ENA, input SE, output GCLK); endmodule' \
+	  > $(ELAB_CELLS)
+	$(ELAB_TOOL) lint --top $(ELAB_TOP) --rules chip --no-latches \
+	  --ours $(ELAB_CELLS) --empty-blackboxes $(addprefix --blackbox ,$(ELAB_BOXES)) \
 	  -F $(ELAB_FILES) > $(ELAB_DIR)/lint.log 2>&1 \
 	  || { cat $(ELAB_DIR)/lint.log; echo "elab: FAILED ($(ELAB_DIR)/lint.log)"; exit 1; }
 	@grep -E '^Warning' $(ELAB_DIR)/lint.log || true

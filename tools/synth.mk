@@ -9,7 +9,8 @@ SYNTH_TOOL  := gatesyn
 SYNTH_TOP   ?= $(TOP)
 SYNTH_FILES ?= $(FILELIST)
 SYNTH_RESET ?= i_rst_n
-SYNTH_DIR    = build/synth/$(SYNTH_TOP)
+SYNTH_BUILD ?= build/synth
+SYNTH_DIR    = $(SYNTH_BUILD)/$(SYNTH_TOP)
 
 # The top has its own port budgets. A unit alone takes the unit constraints.
 SYNTH_SDC ?= $(if $(filter yf_top,$(SYNTH_TOP)),syn/yf_top.sdc,syn/yf_unit.sdc)
@@ -18,11 +19,16 @@ SYNTH_SDC ?= $(if $(filter yf_top,$(SYNTH_TOP)),syn/yf_top.sdc,syn/yf_unit.sdc)
 # stops if the constraints give another period.
 SYNTH_PERIOD := 1739
 
+# The macro models are for simulation. Synthesis leaves their list out and
+# takes the macros from Liberty.
+SYNTH_SKIP ?= rtl/common/macros/yf_macros.f
+
 # =============================================================================
 # Run limits
 # =============================================================================
-SYNTH_THREADS ?= $(shell nproc)
-SYNTH_TIMEOUT ?= 1200
+SYNTH_THREADS ?= 4
+SYNTH_PIN_TREES ?= 8
+SYNTH_TIMEOUT ?= 2400
 
 # =============================================================================
 # Libraries
@@ -44,8 +50,24 @@ SYNTH_LIBS_FF := \
   asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
 
+# The RAM macros have one Liberty file each, which serves both corners.
+SYNTH_MACRO_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+SYNTH_MACROS := \
+  fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+  fakeram_32x46 fakeram_64x20 fakeram_64x22 fakeram_256x64 fakeram_256x128 fakeram_512x8 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+SYNTH_MACRO_LIBS = $(patsubst %,$(SYNTH_MACRO_DIR)/%.lib,$(SYNTH_MACROS))
+
+# Units synthesized apart stand in a run as cells of the timing models that
+# their own runs wrote, one per corner (ss, ff).
+SYNTH_BOXES ?=
+SYNTH_BOX_LIBS = $(foreach box,$(SYNTH_BOXES),$(SYNTH_BUILD)/$(box)/$(box)_$(1).lib)
+
 # OpenSTA reads plain Liberty only, so every file is unpacked once.
-SYNTH_LIB_OUT := build/synth/lib
+SYNTH_LIB_OUT := $(SYNTH_BUILD)/lib
 SYNTH_PLAIN   = $(addprefix $(SYNTH_LIB_OUT)/,$(patsubst %.gz,%,$(1)))
 
 $(SYNTH_LIB_OUT)/%.lib:
@@ -69,21 +91,28 @@ SYNTH_UNITS := \
   yf_txfrm:rtl/tx/yf_txfrm.f \
   yf_brd_enc:rtl/tx/yf_brd_enc.f \
   yf_ingress:rtl/tx/yf_ingress.f \
-  yf_regs:rtl/regs/yf_regs.f
+  yf_regs:rtl/regs/yf_regs.f \
+  yf_rxfrm:rtl/rx/yf_rxfrm.f \
+  yf_egress:rtl/rx/yf_egress.f
+
+# The decoder parts that the top takes as boxes, each built once from the
+# whole list. The engines repeat 24 and 16 times and the window lane twice.
+SYNTH_PARTS := yf_siso yf_bch_hd_word yf_brd_win_lane
 
 # =============================================================================
-# Synthesis and timing
+# One run
 # =============================================================================
-.PHONY: synth synth-units
+.PHONY: synth synth-one synth-units
 
-synth: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
+synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	@for tool in $(SYNTH_TOOL) sta timeout; do \
 	  command -v $$tool > /dev/null || { echo "synth: $$tool not found"; exit 1; }; done
-	@for file in $(SYNTH_FILES) $(SYNTH_SDC) tools/synth.tcl; do \
+	@for file in $(SYNTH_FILES) $(SYNTH_SDC) tools/synth.tcl $(SYNTH_MACRO_LIBS) \
+	             $(call SYNTH_BOX_LIBS,ss) $(call SYNTH_BOX_LIBS,ff); do \
 	  test -f $$file || { echo "synth: missing $$file"; exit 1; }; done
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	@echo "synth: $(SYNTH_TOP) from $(SYNTH_FILES) with $(SYNTH_SDC)"
+	@echo "synth: $(SYNTH_TOP) from $(SYNTH_FILES) with $(SYNTH_SDC)$(if $(SYNTH_BOXES), and boxes $(SYNTH_BOXES))"
 
 	@# Synthesis at the slow corner
 	@status=0; \
@@ -91,6 +120,7 @@ synth: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  files=$(SYNTH_FILES) sdc=$(SYNTH_SDC) out=$(SYNTH_DIR) \
 	  period=$(SYNTH_PERIOD) reset=$(SYNTH_RESET) threads=$(SYNTH_THREADS) \
 	  libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))" \
+	  macros="$(SYNTH_MACRO_LIBS) $(call SYNTH_BOX_LIBS,ss)" skip="$(SYNTH_SKIP)" pin_trees=$(SYNTH_PIN_TREES) \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || status=$$?; \
 	if (( status == 124 )); then \
 	  echo "synth: FAILED, stopped after $(SYNTH_TIMEOUT) s ($(SYNTH_DIR)/synth.log)"; exit 1; fi; \
@@ -99,11 +129,12 @@ synth: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  echo "synth: FAILED ($(SYNTH_DIR)/synth.log)"; exit 1; fi
 	@grep -E '^Warning' $(SYNTH_DIR)/synth.log || true
 
-	@# Setup at the slow corner and hold at the fast corner, on the netlist
+	@# Setup and hold at both corners on the netlist, and a timing model of
+	@# the netlist at each corner for a run that takes it as a box
 	@for corner in ss ff; do \
-	  if [[ $$corner == ss ]]; then libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))"; \
-	  else libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_FF))"; fi; \
-	  { for lib in $$libs; do echo "read_liberty $$lib"; done; \
+	  if [[ $$corner == ss ]]; then libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(call SYNTH_BOX_LIBS,ss)"; \
+	  else libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_FF)) $(call SYNTH_BOX_LIBS,ff)"; fi; \
+	  { for lib in $$libs $(SYNTH_MACRO_LIBS); do echo "read_liberty $$lib"; done; \
 	    echo "read_verilog $(SYNTH_DIR)/$(SYNTH_TOP).v"; \
 	    echo "link_design $(SYNTH_TOP)"; \
 	    echo "read_sdc $(SYNTH_SDC)"; \
@@ -113,12 +144,32 @@ synth: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	    echo "report_tns -max -digits 1"; \
 	    echo "report_worst_slack -min -digits 1"; \
 	    echo "report_tns -min -digits 1"; \
+	    echo "write_timing_model -library_name $(SYNTH_TOP)_$$corner $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib"; \
 	    echo "exit"; } > $(SYNTH_DIR)/sta_$$corner.tcl; \
 	  timeout $(SYNTH_TIMEOUT) sta -no_init -no_splash -exit $(SYNTH_DIR)/sta_$$corner.tcl \
 	    > $(SYNTH_DIR)/sta_$$corner.rpt 2>&1 \
 	    || { tail -20 $(SYNTH_DIR)/sta_$$corner.rpt; echo "synth: FAILED, timing at $$corner"; exit 1; }; \
 	  if grep -E '^(Error|Warning)' $(SYNTH_DIR)/sta_$$corner.rpt | grep -v '^Warning 1212:'; then \
 	    echo "synth: FAILED, timing at $$corner ($(SYNTH_DIR)/sta_$$corner.rpt)"; exit 1; fi; \
+	  test -s $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib \
+	    || { echo "synth: FAILED, no timing model at $$corner"; exit 1; }; \
+	done
+
+	@# RAM macros in the netlist with their Liberty area, and boxes
+	@: > $(SYNTH_DIR)/macros.rpt; : > $(SYNTH_DIR)/boxes.rpt; \
+	for lib in $(SYNTH_MACRO_LIBS); do \
+	  name=$$(basename $$lib .lib); \
+	  count=$$(grep -cE "^[[:space:]]*$$name[[:space:]]" $(SYNTH_DIR)/$(SYNTH_TOP).v || true); \
+	  (( count > 0 )) || continue; \
+	  area=$$(awk '/^[[:space:]]*area[[:space:]]*:/ {gsub(/;/, "", $$3); print $$3; exit}' $$lib); \
+	  [[ -n $$area ]] || { echo "synth: FAILED, no area in $$lib"; exit 1; }; \
+	  printf '%-24s %8d %14.3f\n' $$name $$count $$(awk -v c=$$count -v a=$$area 'BEGIN {print c * a}') \
+	    >> $(SYNTH_DIR)/macros.rpt; \
+	done; \
+	for box in $(SYNTH_BOXES); do \
+	  count=$$(grep -cE "^[[:space:]]*$$box[[:space:]]" $(SYNTH_DIR)/$(SYNTH_TOP).v || true); \
+	  (( count > 0 )) || { echo "synth: FAILED, box $$box is not in the netlist"; exit 1; }; \
+	  printf '%-24s %8d\n' $$box $$count >> $(SYNTH_DIR)/boxes.rpt; \
 	done
 
 	@# Summary, which fails on any figure that cannot be read
@@ -134,32 +185,81 @@ synth: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	end=$$(awk '/^Endpoint/ {sub(/,$$/, "", $$2); print $$2; exit}' $(SYNTH_DIR)/timing.rpt); \
 	depth=$$(awk '/^Endpoint/ {n++} n == 1 && /\(.*\)/ && !/arrival at/ {c++} END {print c + 0}' \
 	  $(SYNTH_DIR)/timing.rpt); \
-	ss_setup=$$(awk '$$1 == "worst" && $$3 == "max" {print $$4}' $(SYNTH_DIR)/sta_ss.rpt); \
-	ss_setup_tns=$$(awk '$$1 == "tns" && $$2 == "max" {print $$3}' $(SYNTH_DIR)/sta_ss.rpt); \
-	ff_hold=$$(awk '$$1 == "worst" && $$3 == "min" {print $$4}' $(SYNTH_DIR)/sta_ff.rpt); \
-	ff_hold_tns=$$(awk '$$1 == "tns" && $$2 == "min" {print $$3}' $(SYNTH_DIR)/sta_ff.rpt); \
+	macros=$$(awk '{n += $$2} END {print n + 0}' $(SYNTH_DIR)/macros.rpt); \
+	macro_area=$$(awk '{a += $$3} END {printf "%.1f", a}' $(SYNTH_DIR)/macros.rpt); \
+	for corner in ss ff; do \
+	  rpt=$(SYNTH_DIR)/sta_$$corner.rpt; \
+	  declare "setup_$$corner=$$(awk '$$1 == "worst" && $$3 == "max" {print $$4}' $$rpt)"; \
+	  declare "setup_tns_$$corner=$$(awk '$$1 == "tns" && $$2 == "max" {print $$3}' $$rpt)"; \
+	  declare "hold_$$corner=$$(awk '$$1 == "worst" && $$3 == "min" {print $$4}' $$rpt)"; \
+	  declare "hold_tns_$$corner=$$(awk '$$1 == "tns" && $$2 == "min" {print $$3}' $$rpt)"; \
+	done; \
 	for value in "$$cells" "$$registers" "$$area" "$$wns" "$$tns" "$$estimate" "$$start" "$$end" \
-	             "$$ss_setup" "$$ss_setup_tns" "$$ff_hold" "$$ff_hold_tns"; do \
+	             "$$setup_ss" "$$setup_tns_ss" "$$hold_ss" "$$hold_tns_ss" \
+	             "$$setup_ff" "$$setup_tns_ff" "$$hold_ff" "$$hold_tns_ff"; do \
 	  [[ -n $$value && $$value != none ]] || { \
 	    echo "synth: FAILED, a figure is missing from the reports of $(SYNTH_DIR)"; exit 1; }; \
 	done; \
 	(( depth > 0 )) || { echo "synth: FAILED, no critical path in $(SYNTH_DIR)/timing.rpt"; exit 1; }; \
 	{ printf '%-22s %s\n' top $(SYNTH_TOP) cells $$cells registers $$registers area_um2 $$area \
+	    macros $$macros macro_area_um2 $$macro_area \
 	    setup_wns_ps $$wns setup_tns_ps $$tns estimate_slack_ps $$estimate critical_start $$start critical_end $$end \
-	    critical_cells $$depth sta_ss_setup_ws_ps $$ss_setup sta_ss_setup_tns_ps $$ss_setup_tns \
-	    sta_ff_hold_ws_ps $$ff_hold sta_ff_hold_tns_ps $$ff_hold_tns; } \
+	    critical_cells $$depth \
+	    sta_ss_setup_ws_ps $$setup_ss sta_ss_setup_tns_ps $$setup_tns_ss \
+	    sta_ss_hold_ws_ps $$hold_ss sta_ss_hold_tns_ps $$hold_tns_ss \
+	    sta_ff_setup_ws_ps $$setup_ff sta_ff_setup_tns_ps $$setup_tns_ff \
+	    sta_ff_hold_ws_ps $$hold_ff sta_ff_hold_tns_ps $$hold_tns_ff; } \
 	  | tee $(SYNTH_DIR)/summary.txt
 	@echo "synth: $(SYNTH_TOP) done ($(SYNTH_DIR))"
 
+# =============================================================================
+# Whole design
+# =============================================================================
+# The decoder parts are built once each, and the top takes them as boxes
+# with their timing models. The totals add each part once per instance.
+synth:
+	@for part in $(SYNTH_PARTS); do \
+	  $(MAKE) --no-print-directory synth-one SYNTH_TOP=$$part SYNTH_FILES=$(FILELIST) \
+	    SYNTH_SDC=syn/yf_unit.sdc || exit 1; \
+	done
+	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(TOP) SYNTH_FILES=$(FILELIST) \
+	  SYNTH_BOXES="$(SYNTH_PARTS)"
+	@top=$(SYNTH_BUILD)/$(TOP); \
+	figure() { awk -v key=$$2 '$$1 == key {print $$2}' $$1/summary.txt; }; \
+	cells=$$(figure $$top cells); registers=$$(figure $$top registers); area=$$(figure $$top area_um2); \
+	macros=$$(figure $$top macros); macro_area=$$(figure $$top macro_area_um2); \
+	setup=$$(figure $$top sta_ss_setup_ws_ps); hold=$$(figure $$top sta_ff_hold_ws_ps); \
+	for part in $(SYNTH_PARTS); do \
+	  count=$$(awk -v name=$$part '$$1 == name {print $$2}' $$top/boxes.rpt); \
+	  dir=$(SYNTH_BUILD)/$$part; \
+	  for value in "$$count" "$$(figure $$dir cells)" "$$(figure $$dir registers)" "$$(figure $$dir area_um2)" \
+	               "$$(figure $$dir macros)" "$$(figure $$dir macro_area_um2)" \
+	               "$$(figure $$dir sta_ss_setup_ws_ps)" "$$(figure $$dir sta_ff_hold_ws_ps)"; do \
+	    [[ -n $$value ]] || { echo "synth: FAILED, a figure of $$part is missing"; exit 1; }; \
+	  done; \
+	  cells=$$(( cells + count * $$(figure $$dir cells) )); \
+	  registers=$$(( registers + count * $$(figure $$dir registers) )); \
+	  macros=$$(( macros + count * $$(figure $$dir macros) )); \
+	  area=$$(awk -v a=$$area -v n=$$count -v b=$$(figure $$dir area_um2) 'BEGIN {printf "%.1f", a + n * b}'); \
+	  macro_area=$$(awk -v a=$$macro_area -v n=$$count -v b=$$(figure $$dir macro_area_um2) \
+	    'BEGIN {printf "%.1f", a + n * b}'); \
+	  setup=$$(awk -v a=$$setup -v b=$$(figure $$dir sta_ss_setup_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
+	  hold=$$(awk -v a=$$hold -v b=$$(figure $$dir sta_ff_hold_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
+	done; \
+	{ printf '%-22s %s\n' top $(TOP) parts "$(SYNTH_PARTS)" cells $$cells registers $$registers \
+	    area_um2 $$area macros $$macros macro_area_um2 $$macro_area \
+	    sta_ss_setup_ws_ps $$setup sta_ff_hold_ws_ps $$hold; } | tee $$top/total.txt
+	@echo "synth: $(TOP) and its parts done ($(SYNTH_BUILD))"
+
 # Every unit is run even after a failure, and the target fails at the end.
 synth-units:
-	@mkdir -p build/synth
+	@mkdir -p $(SYNTH_BUILD)
 	@failed=0; \
 	for pair in $(SYNTH_UNITS); do \
 	  unit=$${pair%%:*}; \
-	  printf '%s\n' "-F ../../rtl/pkg/yf_pkg.f" "-F ../../rtl/common/yf_common.f" \
-	    "-F ../../$${pair#*:}" > build/synth/$$unit.f; \
-	  $(MAKE) --no-print-directory synth SYNTH_TOP=$$unit SYNTH_FILES=build/synth/$$unit.f \
+	  printf '%s\n' "-F $(CURDIR)/rtl/pkg/yf_pkg.f" "-F $(CURDIR)/rtl/common/yf_common.f" \
+	    "-F $(CURDIR)/$${pair#*:}" > $(SYNTH_BUILD)/$$unit.f; \
+	  $(MAKE) --no-print-directory synth-one SYNTH_TOP=$$unit SYNTH_FILES=$(SYNTH_BUILD)/$$unit.f \
 	    || failed=$$((failed + 1)); \
 	done; \
 	echo "synth-units: $$failed of $(words $(SYNTH_UNITS)) failed"; \

@@ -6,9 +6,12 @@
 # Arguments
 # =============================================================================
 set required {top files sdc out period reset threads libs}
+set option(macros) {}
+set option(skip) {}
+set option(pin_trees) 0
 
 foreach word $argv {
-  if {![regexp {^([a-z]+)=(.*)$} $word -> key value]} {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     puts stderr "synth: bad argument '$word', expected key=value"
     exit 1
   }
@@ -26,8 +29,14 @@ foreach key $required {
 # =============================================================================
 # Nested lists are expanded here because read_rtl takes source files only.
 # Paths under -F count from the folder of that list, as the simulator reads
-# them. Any other option in a list is refused rather than dropped.
-proc list_files {list_file} {
+# them. Any other option in a list is refused rather than dropped. Lists of
+# simulation models (skip=) are left out, so that the macros are the cells of
+# their Liberty files and a missing file is an error, not a model built in
+# registers.
+proc list_files {list_file skip} {
+  if {[file normalize $list_file] in $skip} {
+    return {}
+  }
   set folder [file dirname $list_file]
   set channel [open $list_file r]
   set text [regsub -all -line {(//|#).*$} [read $channel] {}]
@@ -40,11 +49,11 @@ proc list_files {list_file} {
     incr index
     switch -glob -- $word {
       -F {
-        lappend files {*}[list_files [file join $folder [lindex $text $index]]]
+        lappend files {*}[list_files [file join $folder [lindex $text $index]] $skip]
         incr index
       }
       -f {
-        lappend files {*}[list_files [lindex $text $index]]
+        lappend files {*}[list_files [lindex $text $index] $skip]
         incr index
       }
       -* - +* {
@@ -58,7 +67,11 @@ proc list_files {list_file} {
   return $files
 }
 
-set sources [list_files $option(files)]
+set skip {}
+foreach list_file $option(skip) {
+  lappend skip [file normalize $list_file]
+}
+set sources [list_files $option(files) $skip]
 if {[llength $sources] == 0} {
   puts stderr "synth: no sources in $option(files)"
   exit 1
@@ -67,7 +80,9 @@ if {[llength $sources] == 0} {
 # =============================================================================
 # Libraries and design
 # =============================================================================
-foreach lib $option(libs) {
+# Standard cells first, then the RAM macros and the timing models of units
+# that were synthesized apart.
+foreach lib [concat $option(libs) $option(macros)] {
   read_liberty $lib
 }
 
@@ -77,6 +92,10 @@ set_thread_count $option(threads)
 # check cannot pair them.
 set_design_rules -same_polarity
 set_reset_inputs $option(reset)
+
+# Nets into many data pins of registers and macros get their buffer trees in
+# synthesis, so that the netlist timing sees the load of the macro pins.
+set_layout_estimate -figures [list pin_trees $option(pin_trees)]
 
 read_rtl -top $option(top) {*}$sources
 read_sdc $option(sdc)
@@ -116,3 +135,4 @@ report_checks -path_count 2000 -format end > $out/endpoints.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_cell_usage -flat > $out/area.rpt
 report_design_area >> $out/area.rpt
+
