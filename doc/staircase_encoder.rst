@@ -85,7 +85,7 @@ While ``i_run`` is low, every valid and the slot schedule are cleared,
 ``o_info_ready`` is low and ``o_coded_valid`` falls in the next cycle. The
 first row pair transferred after ``i_run`` rises is row pair 0 of block 0
 and of frame 0, and the code then runs on without a break. ``o_info_ready``
-and ``o_coded_valid`` depend on registers only, and ``o_coded`` and
+depends on ``i_run`` and registers only, ``o_coded_valid`` on registers only, and ``o_coded`` and
 ``o_coded_first`` hold while ``o_coded_valid`` is high and
 ``i_coded_ready`` is low.
 
