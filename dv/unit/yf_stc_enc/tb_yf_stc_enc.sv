@@ -39,6 +39,7 @@ module tb_yf_stc_enc;
   int unsigned            received = 0;
   int unsigned            received_total = 0;
   bit                     burst = 1'b0;
+  bit                     stall = 1'b0;
   int unsigned            hold_left = 0;
 
   initial begin
@@ -96,7 +97,7 @@ module tb_yf_stc_enc;
 
     if (hold_left > 0) hold_left <= hold_left - 1;
     else if (!burst && $urandom_range(0, 299) == 0) hold_left <= $urandom_range(10, 30);
-    coded_ready <= burst || (hold_left == 0 && $urandom_range(0, 99) >= ready_gap_percent);
+    coded_ready <= !stall && (burst || (hold_left == 0 && $urandom_range(0, 99) >= ready_gap_percent));
   end
 
   // ===========================================================================
@@ -169,9 +170,13 @@ module tb_yf_stc_enc;
     for (int index = 0; index < sent; index++) send_pair(pairs[index], index);
     burst = 1'b0;
 
+    // A cut holds the output from its last row pair on, so the last words
+    // are still inside the encoder when it stops.
     if (ending == "cut") begin
-      repeat ($urandom_range(0, 6)) @(posedge clk);
+      stall = 1'b1;
+      repeat ($urandom_range(0, 3)) @(posedge clk);
       stop_encoder(2 + $urandom_range(0, 3));
+      stall = 1'b0;
       $display("cut in cycle %0d with %0d of %0d words taken", cycle, received,
                expected_word.size());
       return;
