@@ -195,6 +195,7 @@ module yf_stc_enc
 
   yf_stc_enc_parity u_parity (
       .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_info        (s0_info_r),
       .i_zero_left   (s0_zero_left_r),
       .i_shift       (shift_r),

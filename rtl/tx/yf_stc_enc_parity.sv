@@ -10,6 +10,7 @@ module yf_stc_enc_parity
     localparam int unsigned PAIR_PARITY_W = 2 * STC_PARITY_W  // 64
 ) (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
     input  logic [  PAIR_INFO_W-1:0] i_info,
     input  logic                     i_zero_left,
     input  logic                     i_shift,
@@ -157,17 +158,19 @@ module yf_stc_enc_parity
   end
 
   a_controls_known :
-  assert property (@(posedge i_clk) !$isunknown({i_fold, i_shift}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_fold, i_shift}))
   else $error("yf_stc_enc_parity: unknown fold or shift");
 
   a_fold_known :
-  assert property (@(posedge i_clk) i_fold |-> !$isunknown({i_fold_restart, i_fold_last}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fold |-> !$isunknown(
+      {i_fold_restart, i_fold_last}
+  ))
   else $error("yf_stc_enc_parity: unknown restart or last flag of a fold");
 
   // The block that loads the shift register has its last row pair in the
   // fold, so no row pair of the next one can read the head in that cycle.
   a_load_not_shift :
-  assert property (@(posedge i_clk) !(i_fold && i_fold_last && i_shift))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fold && i_fold_last && i_shift))
   else $error("yf_stc_enc_parity: shift register loaded and shifted together");
 `endif
 
