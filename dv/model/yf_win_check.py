@@ -23,8 +23,6 @@ B = 16
 COLUMNS = 8
 SPAN = 21
 STAGE_LAG = 20
-STAGES = 5
-SOFT_STAGES = 3
 ROW_BITS = B * B * COLUMNS
 FRAME_BEATS = 1190
 FRAME_ROWS = 288
@@ -33,10 +31,56 @@ BEAT_BITS = 496
 INFO_COLUMNS = 111
 PAIR_INFO_BITS = 2 * B * INFO_COLUMNS
 HOST_BEATS = 999
-LATENCY_LIMIT = 512
+ROUND_TRIP_LIMIT = 25
 
-SOFT_ARRAYS = ("LLR", "BE", "FE")
-ARRAYS = SOFT_ARRAYS + ("HD", "FIN")
+MACRO = "fakeram7_64x256"
+MACRO_WORDS = 64
+MACRO_AREA = 1517.411
+LANES = 2
+
+# macros per bank and register arrays
+WIDTH = {"L": 5, "BE": 5, "FE": 5, "D": 1, "G": 1}
+REGISTERS = ("H",)
+SOFT = ("L", "BE", "FE")
+
+# agent: (stage, row offset from the slot, front)
+AGENTS = {
+    "arrival": (0, 0, False),
+    "s1b": (1, 0, False), "s1f": (1, SPAN, True),
+    "s2b": (2, 20, False), "s2f": (2, 20 + SPAN, True),
+    "s3b": (3, 40, False), "s3f": (3, 40 + SPAN, True),
+    "s4b": (4, 60, False), "s4f": (4, 60 + SPAN, True),
+    "s5b": (5, 80, False), "s5f": (5, 80 + SPAN, True),
+    "egress": (6, 0, False),
+}
+
+# reads: (agent, array) -> (beat, columns)
+LOW = range(0, 3)
+HIGH = range(3, COLUMNS)
+ALL = range(COLUMNS)
+READS = {
+    ("s1f", "L"): (0, ALL), ("s1f", "BE"): (0, ALL),
+    ("s2b", "L"): (1, ALL), ("s2b", "FE"): (1, HIGH),
+    ("s2f", "L"): (1, ALL), ("s2f", "BE"): (0, ALL),
+    ("s3b", "L"): (2, ALL), ("s3b", "FE"): (3, ALL),
+    ("s3f", "L"): (2, ALL), ("s3f", "BE"): (1, ALL),
+    ("s4b", "L"): (0, LOW), ("s4b", "BE"): (1, LOW), ("s4b", "FE"): (1, LOW),
+    ("s4f", "D"): (0, ALL),
+    ("s5b", "D"): (1, ALL), ("s5f", "D"): (1, ALL),
+}
+
+# writes: (agent, array) -> (slots after the decode slot, beat, columns)
+WRITES = {
+    ("s1b", "BE"): (5, 2, ALL), ("s1f", "FE"): (5, 0, ALL),
+    ("s2b", "BE"): (5, 2, ALL), ("s2f", "FE"): (5, 2, ALL),
+    ("s3b", "BE"): (5, 3, ALL), ("s3f", "G"): (5, 2, HIGH),
+    ("s4b", "D"): (3, 2, ALL), ("s4b", "G"): (3, 2, LOW),
+    ("s4f", "D"): (3, 0, ALL),
+    ("s5b", "D"): (3, 3, ALL), ("s5f", "D"): (3, 2, ALL),
+}
+
+# reads that the slot rule makes zero are not issued
+ZERO_READS = {("s1b", "FE"): ALL, ("s2b", "FE"): LOW}
 
 
 # =============================================================================
@@ -44,42 +88,68 @@ ARRAYS = SOFT_ARRAYS + ("HD", "FIN")
 # =============================================================================
 @dataclasses.dataclass(frozen=True)
 class Schedule:
-    classes: int = 6
-    soft_rows: int = 66
+    reads: tuple = tuple(sorted(READS.items()))
+    writes: tuple = tuple(sorted(WRITES.items()))
+    arrival_beat: int = 3
+    egress_slots: int = 104
+    egress_beat: int = 3
+    llr_rows: int = 62
+    back_rows: int = 18
+    front_rows: int = 40
     hard_rows: int = 42
-    final_rows: int = 16
-    read_beat: int = 0
-    arrival_beat: int = 1
+    sign_rows: int = 54
+    decision_depth: int = -4
+    back_by_stage: bool = True
     batches: int = 4
     soft_latency: int = 14
     hard_latency: int = 6
-    soft_visible: int = 4
-    hard_visible: int = 2
+    soft_visible: int = 5
+    hard_visible: int = 3
     merge_s4_front: bool = True
     merge_s5_back: bool = True
-    soft_write_extra: int = 0
 
-    @property
-    def soft_write(self):
-        return self.read_beat + 1 + self.batches + self.soft_latency + self.soft_write_extra
+    def read(self, agent, array):
+        return dict(self.reads).get((agent, array))
 
-    @property
-    def hard_write(self):
-        return self.read_beat + 1 + self.batches + self.hard_latency
+    def write(self, agent, array):
+        return dict(self.writes).get((agent, array))
 
-    @property
-    def egress_beat(self):
-        return self.hard_write + 1
+    def latency(self, stage):
+        return self.soft_latency if stage <= 3 else self.hard_latency
 
-    def ring(self, array):
-        if array in SOFT_ARRAYS:
-            return self.soft_rows
-        return self.hard_rows if array == "HD" else self.final_rows
+    def last_read(self, stage):
+        return max(beat for (agent, _), (beat, _) in self.reads if AGENTS[agent][0] == stage)
 
-    def bank(self, array, row, column):
-        if array == "FIN":
-            return (array, column, 0), row % self.final_rows
-        return (array, column, row % self.classes), (row % self.ring(array)) // self.classes
+    def ready(self, stage):
+        """Beat after the slot start from which the results of a decode can be written."""
+        return self.last_read(stage) + self.batches + self.latency(stage) + 1
+
+    def decision_rows(self, column):
+        return 2 * column + self.decision_depth
+
+    def key(self, array, row, column, stage):
+        """(bank, address) of a block; the bank is the unit of conflict."""
+        if array == "L":
+            return ("L", column, row % 2), (row % self.llr_rows) // 2
+        if array == "BE":
+            address = (stage - 1) * (self.back_rows // 2) + (row % self.back_rows) // 2
+            if not self.back_by_stage:
+                return ("BE", column, row % 2), address
+            return ("BE", column, (row + stage) % 2), address
+        if array == "FE":
+            return ("FE", column), row % self.front_rows
+        if array == "D":
+            return ("D", column, row % 2), (row % self.hard_rows) // 2
+        if array == "G":
+            return ("G", column), row % self.sign_rows
+        if array == "H":
+            return ("H", column), row % self.decision_rows(column)
+        raise ValueError(array)
+
+    def ring(self, array, column):
+        return {"L": self.llr_rows, "BE": self.back_rows, "FE": self.front_rows,
+                "D": self.hard_rows, "G": self.sign_rows,
+                "H": self.decision_rows(column)}[array]
 
 
 # =============================================================================
@@ -116,94 +186,92 @@ class Access:
     write: bool
     agent: str
     slot: int
+    stage: int
     key: tuple = None
     merge: tuple = None
+    virtual: bool = False
 
 
-def decode_rows(slot, stage):
-    return slot - STAGE_LAG * (stage - 1)
+def agent_row(agent, slot, column):
+    stage, offset, front = AGENTS[agent]
+    row = slot - offset
+    return row + 2 * column if front else row
 
 
 def generate(schedule, epoch, frame_start, slots, cut_beat):
-    """Accesses of one lock epoch; substituted reads are kept with beat None."""
-    starts = slot_starts(frame_start, slots)
+    """Accesses of one lock epoch, with substituted reads and conversion reads apart."""
+    starts = slot_starts(frame_start, slots + 8)
     accesses = []
     substituted = []
-    cancelled = []
+    cancelled = 0
 
-    def add(array, beat, row, column, write, agent, slot, merge=None):
-        access = Access(beat, epoch, array, row, column, write, agent, slot, merge=merge)
+    def add(array, beat, row, column, write, agent, slot, merge=None, virtual=False):
+        nonlocal cancelled
+        access = Access(beat, epoch, array, row, column, write, agent, slot, AGENTS[agent][0],
+                        merge=merge, virtual=virtual)
         if row < 0:
             if not write:
                 substituted.append(access)
             return
         if beat >= cut_beat:
-            cancelled.append(access)
+            cancelled += 1
             return
+        region = 3 if array == "BE" and access.stage == 4 else access.stage
+        access.key = schedule.key(array, row, column, region)
         accesses.append(access)
 
-    def substitute(array, row, column, agent, slot):
-        substituted.append(Access(None, epoch, array, row, column, False, agent, slot))
-
-    read = schedule.read_beat
-    soft_write = schedule.soft_write
-    hard_write = schedule.hard_write
     for slot in range(slots):
         start = starts[slot]
         if start >= cut_beat:
             break
         for column in range(COLUMNS):
-            add("LLR", start + schedule.arrival_beat, slot, column, True, "arrival", slot)
+            add("L", start + schedule.arrival_beat, slot, column, True, "arrival", slot)
 
-            for stage in (1, 2, 3):
-                row = decode_rows(slot, stage)
-                if row < 0:
+            for (agent, array), (beat, columns) in schedule.reads:
+                stage = AGENTS[agent][0]
+                if column not in columns or slot - STAGE_LAG * (stage - 1) < 0:
                     continue
-                front = row - SPAN + 2 * column
-                back_agent = f"s{stage}b"
-                front_agent = f"s{stage}f"
-                if stage > 1:
-                    add("LLR", start + read, row, column, False, back_agent, slot)
-                if stage == 1 or (stage == 2 and column < 3):
-                    substitute("FE", row, column, back_agent, slot)
-                else:
-                    add("FE", start + read, row, column, False, back_agent, slot)
-                add("LLR", start + read, front, column, False, front_agent, slot)
-                add("BE", start + read, front, column, False, front_agent, slot)
-                add("BE", start + soft_write, row, column, True, back_agent, slot)
-                if stage < 3 or column >= 3:
-                    add("FE", start + soft_write, front, column, True, front_agent, slot)
+                add(array, start + beat, agent_row(agent, slot, column), column, False, agent, slot)
 
-            row = decode_rows(slot, 4)
-            if row >= 0:
-                front = row - SPAN + 2 * column
-                for array in SOFT_ARRAYS:
-                    add(array, start + read, row, column, False, "s4b", slot)
-                add("HD", start + read, front, column, False, "s4f", slot)
-                add("HD", start + hard_write, row, column, True, "s4b", slot)
+            for (agent, array), columns in ZERO_READS.items():
+                stage = AGENTS[agent][0]
+                if column in columns and slot - STAGE_LAG * (stage - 1) >= 0:
+                    substituted.append(Access(None, epoch, array, agent_row(agent, slot, column),
+                                              column, False, agent, slot, stage))
+
+            for (agent, array), (lag, beat, columns) in schedule.writes:
+                stage = AGENTS[agent][0]
+                if column not in columns or slot - STAGE_LAG * (stage - 1) < 0:
+                    continue
                 merge = None
-                if column == 0 and schedule.merge_s4_front:
+                if agent == "s4f" and column == 0 and schedule.merge_s4_front:
                     merge = ("s5b", slot - 1)
-                add("HD", start + hard_write, front, column, True, "s4f", slot, merge)
-
-            row = decode_rows(slot, 5)
-            if row >= 0:
-                front = row - SPAN + 2 * column
-                add("HD", start + read, row, column, False, "s5b", slot)
-                add("HD", start + read, front, column, False, "s5f", slot)
-                merge = None
-                if column == 1 and schedule.merge_s5_back:
+                if agent == "s5b" and column == 1 and schedule.merge_s5_back:
                     merge = ("s4f", slot - 1)
-                add("HD", start + hard_write, row, column, True, "s5b", slot, merge)
-                add("FIN", start + hard_write, front, column, True, "s5f", slot)
+                add(array, starts[slot + lag] + beat, agent_row(agent, slot, column), column, True,
+                    agent, slot, merge)
 
-            row = slot - (STAGE_LAG * (STAGES - 1) + SPAN)
+            # stage 3 front hands its decisions to stage 4 through registers
+            if column in HIGH and slot - 40 >= 0:
+                row = agent_row("s3f", slot, column)
+                add("H", start + schedule.ready(3) - 1, row, column, True, "s3f", slot)
+                # the model's front extrinsic of stage 3, seen only by the conversion
+                add("FE", start + schedule.ready(3) - 1, row, column, True, "s3f", slot,
+                    virtual=True)
+            if column in HIGH and slot - 60 >= 0:
+                row = slot - 60
+                first = start + schedule.last_read(4) + 1
+                add("H", first, row, column, False, "s4b", slot)
+                add("H", first + schedule.batches - 1, row, column, False, "s4b", slot,
+                    virtual=True)
+                for array in SOFT:
+                    add(array, first, row, column, False, "s4b", slot, virtual=True)
+
+            row = slot - schedule.egress_slots
             if row >= 0:
-                add("FIN", start + schedule.egress_beat, row, column, False, "egress", slot)
-
-    for access in accesses:
-        access.key = schedule.bank(access.array, access.row, access.column)
-    return accesses, substituted, len(cancelled)
+                for array in ("D", "G"):
+                    add(array, start + schedule.egress_beat, row, column, False, "egress", slot)
+    return accesses, substituted, cancelled
 
 
 # =============================================================================
@@ -212,36 +280,35 @@ def generate(schedule, epoch, frame_start, slots, cut_beat):
 class Result:
     def __init__(self):
         self.errors = defaultdict(list)
-        self.counts = defaultdict(int)
+        self.counts = {}
 
     def fail(self, check, text):
         if len(self.errors[check]) < 5:
             self.errors[check].append(text)
-        self.counts[f"{check} failures"] += 1
+        self.counts[f"{check} failures"] = self.counts.get(f"{check} failures", 0) + 1
+
+    def count(self, name, value=1):
+        self.counts[name] = self.counts.get(name, 0) + value
 
     @property
     def passed(self):
         return not self.errors
 
 
-def visible_slot(schedule, array, reader):
-    """Latest writer slot that a read in slot `reader` may see by the slot rule."""
-    if array == "LLR":
-        return reader - 1
-    if array in ("BE", "FE"):
-        return reader - schedule.soft_visible
-    if array == "HD":
-        return reader - schedule.hard_visible
-    return reader
+def real(accesses):
+    return [access for access in accesses if not access.virtual]
 
 
 def writer_id(access):
-    return (access.epoch, access.array, access.row, access.column, access.agent, access.slot)
+    return (access.epoch, access.array if access.array != "H" else "FE", access.row,
+            access.column, access.agent, access.slot)
 
 
-def check_conflicts(accesses, result):
+def check_conflicts(schedule, accesses, starts_of, result):
     used = {}
-    for access in accesses:
+    for access in real(accesses):
+        if access.array in REGISTERS:
+            continue
         slot_key = (access.beat, access.key[0])
         if slot_key in used:
             other = used[slot_key]
@@ -250,98 +317,102 @@ def check_conflicts(accesses, result):
                         f"{access.agent} {access.array} row {access.row}")
         else:
             used[slot_key] = access
-    result.counts["accesses"] += len(accesses)
-    result.counts["banks used"] = len({access.key[0] for access in accesses})
+        if access.beat - starts_of(access) >= 4:
+            result.fail("bank", f"{access.agent} {access.array} in beat 4 of a slot")
+    result.count("accesses", len(used))
 
 
 def simulate(schedule, accesses, result):
-    """Replay accesses in beat order against tagged RAM words."""
+    """Replay accesses in beat order against RAM words tagged with their writers."""
     memory = {}
-    read_tags = {}
+    tags = {}
     written = {}
     by_beat = defaultdict(list)
     for access in accesses:
-        by_beat[access.beat].append(access)
+        if not access.virtual:
+            by_beat[access.beat].append(access)
+    own_reads = {(a.epoch, a.agent, a.slot, a.column): a for a in accesses
+                 if a.array == "D" and not a.write}
 
     for beat in sorted(by_beat):
         group = by_beat[beat]
         for access in group:
             if not access.write:
-                read_tags[id(access)] = memory.get(access.key)
+                tags[id(access)] = memory.get(access.key)
         for access in group:
             if not access.write:
                 continue
             me = writer_id(access)
-            stored = memory.get(access.key)
-            if access.array == "HD":
-                content = hd_write_content(schedule, access, read_tags, written, accesses, result)
-                expected = (me,) if access.agent == "s4b" else (stored or ()) + (me,)
-                if access.agent != "s4b" and (not stored or stored[0][:4] != me[:4]):
-                    result.fail("merge", f"{access.agent} row {access.row} column "
-                                f"{access.column} writes over a word of another row")
-                elif content != expected:
-                    result.fail("merge", f"{access.agent} slot {access.slot} row {access.row} "
-                                f"column {access.column} would lose a correction")
-                result.counts["hard writes checked"] += 1
-                memory[access.key] = expected
-                written[(access.agent, access.slot, access.column)] = expected
-            else:
+            if access.array != "D":
                 memory[access.key] = me
-    return read_tags
+                continue
+            stored = memory.get(access.key)
+            expected = (me,) if access.agent == "s4b" else (stored or ()) + (me,)
+            if access.agent == "s4b":
+                content = (me,)
+            elif access.merge is not None:
+                content = written.get((access.epoch,) + access.merge + (access.column,))
+                if content is None:
+                    result.fail("merge", f"{access.agent} slot {access.slot} has no "
+                                f"{access.merge[0]} word to merge")
+                    content = ()
+                content = content + (me,)
+                result.count("merged writes")
+            else:
+                own = own_reads.get((access.epoch, access.agent, access.slot, access.column))
+                content = (tags.get(id(own)) if own is not None else None) or ()
+                content = content + (me,)
+            if access.agent != "s4b" and (not stored or stored[0][:4] != me[:4]):
+                result.fail("merge", f"{access.agent} row {access.row} column {access.column} "
+                            f"writes over a word of another row")
+            elif content != expected:
+                result.fail("merge", f"{access.agent} slot {access.slot} row {access.row} "
+                            f"column {access.column} would lose a correction")
+            result.count("hard writes checked")
+            memory[access.key] = expected
+            written[(access.epoch, access.agent, access.slot, access.column)] = expected
+    return tags
 
 
-def hd_write_content(schedule, access, read_tags, written, accesses, result):
-    me = writer_id(access)
-    if access.agent == "s4b":
-        return (me,)
-    if access.merge is not None:
-        agent, slot = access.merge
-        source = written.get((agent, slot, access.column))
-        if source is None:
-            result.fail("merge", f"{access.agent} slot {access.slot} has no {agent} word to merge")
-            return ()
-        result.counts["merged writes"] += 1
-        return source + (me,)
-    own = own_read(access, accesses)
-    base = read_tags.get(id(own)) if own is not None else None
-    return (base or ()) + (me,)
-
-
-_own_reads = {}
-
-
-def own_read(access, accesses):
-    if not _own_reads:
-        for candidate in accesses:
-            if candidate.array == "HD" and not candidate.write:
-                _own_reads[(candidate.epoch, candidate.agent, candidate.slot, candidate.column)] = candidate
-    return _own_reads.get((access.epoch, access.agent, access.slot, access.column))
-
-
-def expected_tags(schedule, accesses):
-    """Per block, the writes in slot order, for the slot-level rule."""
+def rule_log(accesses):
+    """Writes per block in decode slot order, as the slot-level model applies them."""
     log = defaultdict(list)
     for access in accesses:
-        if access.write:
+        if access.write and access.array != "H":
             log[(access.epoch, access.array, access.row, access.column)].append(access)
     for writes in log.values():
-        writes.sort(key=lambda access: (access.slot, access.beat))
+        writes.sort(key=lambda access: (access.slot, access.stage))
     return log
 
 
-def check_visibility(schedule, accesses, substituted, read_tags, result):
-    log = expected_tags(schedule, accesses)
-    for access in accesses:
-        if access.write:
+def visible(schedule, write, reader_slot, reader):
+    if write.agent == "arrival":
+        return write.slot < reader_slot
+    if reader == "egress":
+        return True
+    if write.array in SOFT:
+        return write.slot <= reader_slot - schedule.soft_visible
+    return write.slot <= reader_slot - schedule.hard_visible and write.agent != "s5f"
+
+
+def expected_value(schedule, log, access):
+    writes = log.get((access.epoch, access.array, access.row, access.column), [])
+    seen = [write for write in writes if visible(schedule, write, access.slot, access.agent)]
+    if access.array == "D":
+        return tuple(writer_id(write) for write in seen) or None
+    return writer_id(seen[-1]) if seen else None
+
+
+def check_visibility(schedule, accesses, substituted, tags, result):
+    log = rule_log(accesses)
+    for access in real(accesses):
+        if access.write or access.array in REGISTERS:
             continue
-        writes = log.get((access.epoch, access.array, access.row, access.column), [])
-        limit = visible_slot(schedule, access.array, access.slot)
-        seen = [write for write in writes if write.slot <= limit]
-        actual = read_tags.get(id(access))
-        if access.array == "HD":
-            expected = tuple(writer_id(write) for write in seen) or None
-        else:
-            expected = writer_id(seen[-1]) if seen else None
+        expected = expected_value(schedule, log, access)
+        actual = tags.get(id(access))
+        if access.array == "G":
+            writes = log.get((access.epoch, "G", access.row, access.column), [])
+            expected = writer_id(writes[-1]) if writes else None
         if expected is None:
             result.fail("visibility", f"{access.agent} slot {access.slot} reads {access.array} "
                         f"row {access.row} column {access.column} before any write")
@@ -349,41 +420,80 @@ def check_visibility(schedule, accesses, substituted, read_tags, result):
             result.fail("visibility", f"{access.agent} slot {access.slot} reads {access.array} "
                         f"row {access.row} column {access.column}: RAM gives {actual}, "
                         f"rule gives {expected}")
-        result.counts["reads checked"] += 1
+        result.count("reads checked")
 
     for access in substituted:
         if access.row < 0:
-            result.counts["history reads substituted"] += 1
+            result.count("history reads substituted")
             continue
-        writes = log.get((access.epoch, access.array, access.row, access.column), [])
-        limit = visible_slot(schedule, access.array, access.slot)
-        if any(write.slot <= limit for write in writes):
+        if expected_value(schedule, log, access) is not None:
             result.fail("visibility", f"{access.agent} slot {access.slot} substitutes zero for "
                         f"{access.array} row {access.row} column {access.column} "
                         f"that the rule makes visible")
-        result.counts["zero reads substituted"] += 1
+        result.count("zero reads substituted")
 
-    # the final word leaves only after the last hard write
+    # egress reads the final word only after every hard write of the block
+    for access in real(accesses):
+        if access.agent == "egress" and access.array == "D":
+            writes = log.get((access.epoch, "D", access.row, access.column), [])
+            if not any(write.agent == "s5f" for write in writes) or \
+                    any(write.beat >= access.beat for write in writes):
+                result.fail("visibility", f"egress of row {access.row} column {access.column} "
+                            f"before its final write")
+            result.count("egress reads checked")
+
+
+def check_conversion(schedule, accesses, result):
+    """Stage 4 takes the stage 3 front decisions of columns 3 to 7 from registers.
+
+    They equal the model's conversion if the model's stage 4 read sees the stage 3
+    front extrinsic of the same decode, and the channel and back values that stage 3
+    front read are still the ones that stage 4 would read.
+    """
+    log = rule_log(accesses)
+    writes = {(a.epoch, a.row, a.column): a for a in accesses
+              if a.array == "H" and a.write}
+    reads = defaultdict(list)
     for access in accesses:
-        if access.array == "HD" and not access.write and access.agent == "s5f":
-            writes = log.get((access.epoch, "HD", access.row, access.column), [])
-            if any(write.beat >= access.beat for write in writes):
-                result.fail("visibility", f"HD row {access.row} column {access.column} "
-                            f"written after its final read")
-            result.counts["final reads checked"] += 1
+        if access.array == "H" and not access.write:
+            reads[(access.epoch, access.row, access.column)].append(access)
+    front_reads = {(a.epoch, a.row, a.column, a.array): a for a in accesses
+                   if a.agent == "s3f" and not a.write and a.array in ("L", "BE")}
+    for access in accesses:
+        if access.agent != "s4b" or not access.virtual or access.array == "H":
+            continue
+        block = (access.epoch, access.row, access.column)
+        expected = expected_value(schedule, log, access)
+        if access.array == "FE":
+            write = writes.get(block)
+            if write is None or expected != writer_id(write):
+                result.fail("conversion", f"stage 4 of row {access.row} column {access.column} "
+                            f"would convert with {expected}, not stage 3 front")
+        else:
+            front = front_reads.get(block + (access.array,))
+            if front is None or expected != expected_value(schedule, log, front):
+                result.fail("conversion", f"{access.array} of row {access.row} column "
+                            f"{access.column} changes between stage 3 front and stage 4")
+        result.count("conversions checked")
+    for block, pair in reads.items():
+        write = writes.get(block)
+        first = min(read.beat for read in pair)
+        if write is None or write.beat >= first:
+            result.fail("conversion", f"decision of row {block[1]} column {block[2]} "
+                        f"not ready for stage 4")
 
 
 def check_pairs(schedule, accesses, result):
-    """Beat outcome of every close read-after-write pair, grouped by kind."""
-    log = expected_tags(schedule, accesses)
+    """Every close read-after-write pair of one kind has one beat outcome."""
+    log = rule_log(accesses)
     outcome = defaultdict(set)
     count = defaultdict(int)
-    for access in accesses:
-        if access.write:
+    for access in real(accesses):
+        if access.write or access.array in REGISTERS:
             continue
         for write in log.get((access.epoch, access.array, access.row, access.column), []):
             distance = access.slot - write.slot
-            if write.agent == "arrival" or distance > 8 or distance < 0:
+            if write.virtual or write.agent == "arrival" or not 0 <= distance <= 8:
                 continue
             if write.agent == access.agent and distance == 0:
                 continue
@@ -391,76 +501,140 @@ def check_pairs(schedule, accesses, result):
             outcome[group].add(write.beat < access.beat)
             count[group] += 1
     table = []
-    for group in sorted(outcome, key=lambda g: (g[0], g[1], g[2], g[3], g[4])):
+    for group in sorted(outcome):
         results = outcome[group]
         if len(results) != 1:
             result.fail("pairs", f"{group} depends on the slot lengths")
             continue
-        seen = results.pop()
-        rule = group[4] >= (schedule.soft_visible if group[0] in ("BE", "FE")
-                            else schedule.hard_visible if group[0] == "HD" else 0)
-        if seen != rule:
-            result.fail("pairs", f"{group} seen={seen}, rule says {rule}")
-        table.append((group, seen, count[group]))
-        result.counts["pair kinds"] += 1
+        table.append((group, results.pop(), count[group]))
+        result.count("pair kinds")
     return table
 
 
-def check_within_stage(schedule, accesses, result):
+def check_within_stage(accesses, result):
     """Every front read sees its own stage's back result for that block."""
-    log = expected_tags(schedule, accesses)
-    for access in accesses:
-        if access.write or not access.agent.endswith("f") or access.array not in ("BE", "HD"):
+    log = rule_log(accesses)
+    for access in real(accesses):
+        if access.write or access.agent not in ("s1f", "s2f", "s3f", "s4f", "s5f") or \
+                access.array not in ("BE", "D"):
             continue
-        stage = access.agent[1]
-        back = f"s{stage}b"
+        back = access.agent[:2] + "b"
         writes = log.get((access.epoch, access.array, access.row, access.column), [])
         own = [write for write in writes if write.agent == back]
         if not own or own[0].beat >= access.beat:
             result.fail("within", f"{access.agent} slot {access.slot} misses {back} of row "
                         f"{access.row} column {access.column}")
-        result.counts["within-stage reads"] += 1
+        result.count("within-stage reads")
 
 
-def check_rings(schedule, accesses, result):
-    """Rows sharing a ring entry never overlap in time, within and across epochs."""
+def check_rings(accesses, result):
+    """Rows that share a word never overlap in time, within and across locks."""
     span = {}
-    for access in accesses:
-        key = (access.array, access.epoch, access.row)
-        low, high = span.get(key, (access.beat, access.beat))
-        span[key] = (min(low, access.beat), max(high, access.beat))
-    first_write = {}
+    first = {}
     for access in sorted(accesses, key=lambda a: a.beat):
-        key = (access.array, access.epoch, access.row)
-        if key not in first_write:
-            first_write[key] = access
+        if access.virtual and access.array != "H":
+            continue
+        row_key = (access.key, access.epoch, access.row)
+        low, high = span.get(row_key, (access.beat, access.beat))
+        span[row_key] = (min(low, access.beat), max(high, access.beat))
+        if row_key not in first:
+            first[row_key] = access
             if not access.write:
-                result.fail("ring", f"{access.array} row {access.row} read before written")
-    entries = defaultdict(list)
-    for (array, epoch, row), (low, high) in span.items():
-        entries[(array, row % schedule.ring(array))].append((low, high, epoch, row))
-    for (array, _), rows in entries.items():
+                result.fail("ring", f"{access.array} row {access.row} column {access.column} "
+                            f"read before written")
+    words = defaultdict(list)
+    for (key, epoch, row), (low, high) in span.items():
+        words[key].append((low, high, epoch, row))
+    for key, rows in words.items():
         rows.sort()
         for earlier, later in zip(rows, rows[1:]):
             if later[0] <= earlier[1]:
-                result.fail("ring", f"{array} row {later[3]} (epoch {later[2]}) enters at "
-                            f"beat {later[0]} before row {earlier[3]} (epoch {earlier[2]}) "
-                            f"leaves at {earlier[1]}")
-            result.counts["ring handovers"] += 1
-    for array in ARRAYS:
-        live = max((high - low for (a, _, _), (low, high) in span.items() if a == array), default=0)
-        result.counts[f"{array} longest row life (beats)"] = live
+                result.fail("ring", f"{key[0][0]} row {later[3]} (lock {later[2]}) enters word "
+                            f"{key} at beat {later[0]} before row {earlier[3]} leaves at "
+                            f"{earlier[1]}")
+            result.count("ring handovers")
 
 
-def check_pipeline(schedule, result):
-    soft_round_trip = schedule.soft_write - schedule.read_beat
-    hard_round_trip = schedule.hard_write - schedule.read_beat
-    if soft_round_trip > 25 or hard_round_trip > 25:
-        result.fail("pipeline", "round trip over 25 beats")
-    if schedule.egress_beat <= schedule.hard_write:
-        result.fail("pipeline", "egress reads before the last stage 5 write")
-    result.counts["soft round trip"] = soft_round_trip
-    result.counts["hard round trip"] = hard_round_trip
+def check_pipeline(schedule, accesses, starts, result):
+    """Writes wait for their results, and every round trip is at most 25 beats."""
+    decodes = defaultdict(lambda: [None, None, None])
+    for access in accesses:
+        if access.agent in ("arrival", "egress") or access.array == "H" or access.virtual:
+            continue
+        entry = decodes[(access.epoch, access.stage, access.slot)]
+        if access.write:
+            entry[1] = access.beat if entry[1] is None else max(entry[1], access.beat)
+            entry[2] = access.beat if entry[2] is None else min(entry[2], access.beat)
+        else:
+            entry[0] = access.beat if entry[0] is None else min(entry[0], access.beat)
+    trips = defaultdict(list)
+    for (epoch, stage, slot), (first, last, early) in decodes.items():
+        if last is None or first is None:
+            continue
+        start = starts[epoch][slot]
+        if early < start + schedule.ready(stage):
+            result.fail("pipeline", f"stage {stage} slot {slot} writes before its results")
+        trips["soft" if stage <= 3 else "hard"].append(last - first)
+    for kind, values in trips.items():
+        if max(values) > ROUND_TRIP_LIMIT:
+            result.fail("pipeline", f"{kind} round trip of {max(values)} beats")
+        result.counts[f"{kind} round trip (beats)"] = f"{min(values)} to {max(values)}"
+
+
+# =============================================================================
+# Load and storage
+# =============================================================================
+def storage(schedule, accesses, starts, window):
+    """Per array: banks, macros, words used, accesses per macro and beat."""
+    low, high = window
+    beats = starts[0][high] - starts[0][low]
+    table = {}
+    for access in real(accesses):
+        if access.array in REGISTERS or access.epoch != 0:
+            continue
+        entry = table.setdefault(access.array, dict(banks=set(), words=defaultdict(set),
+                                                    count=0))
+        entry["banks"].add(access.key[0])
+        entry["words"][access.key[0]].add(access.key[1])
+        if starts[0][low] <= access.beat < starts[0][high]:
+            entry["count"] += 1
+    rows = []
+    for array in ("L", "BE", "FE", "D", "G"):
+        entry = table.get(array)
+        if entry is None:
+            continue
+        banks = len(entry["banks"])
+        macros = banks * WIDTH[array]
+        used = sum(len(words) for words in entry["words"].values()) * WIDTH[array]
+        rate = entry["count"] / (banks * beats)
+        rows.append((array, banks, macros, used, macros * MACRO_WORDS, rate))
+    return rows
+
+
+def busiest(accesses, starts, window):
+    """Most accesses of one bank in one slot, over the steady part of the first lock."""
+    low, high = window
+    count = defaultdict(int)
+    bounds = starts[0]
+    for access in real(accesses):
+        if access.array in REGISTERS or access.epoch != 0:
+            continue
+        if not bounds[low] <= access.beat < bounds[high]:
+            continue
+        slot = next_slot(bounds, access.beat)
+        count[(access.key[0], slot)] += 1
+    return max(count.values())
+
+
+def next_slot(bounds, beat):
+    low, high = 0, len(bounds) - 1
+    while low < high:
+        middle = (low + high + 1) // 2
+        if bounds[middle] <= beat:
+            low = middle
+        else:
+            high = middle - 1
+    return low
 
 
 # =============================================================================
@@ -475,79 +649,117 @@ def line_beat(lane_bit):
 def latency(schedule):
     """Beats from the first line beat of a host beat to the egress read of its last row."""
     starts = slot_starts(0, 3 * FRAME_ROWS)
-    offset = STAGE_LAG * (STAGES - 1) + SPAN
+    offset = schedule.egress_slots
     worst = 0
     for host in range(HOST_BEATS):
-        lane_first = 512 * host
-        lane_last = 512 * host + 511
         coded = []
-        for lane_info in (lane_first, lane_last):
+        for lane_info in (512 * host, 512 * host + 511):
             pair, rest = divmod(lane_info, PAIR_INFO_BITS)
             row, column = divmod(rest, INFO_COLUMNS)
             coded.append(4096 * pair + 128 * row + column)
         first_beat = line_beat(coded[0])
         last_row = coded[1] // ROW_BITS
-        egress = starts[last_row + offset] + schedule.egress_beat
-        worst = max(worst, egress - first_beat)
-    row_worst = max(starts[row + offset] + schedule.egress_beat - completion_beat(row)
-                    for row in range(FRAME_ROWS))
-    row_best = min(starts[row + offset] + schedule.egress_beat - completion_beat(row)
-                   for row in range(FRAME_ROWS))
-    return worst, row_best, row_worst
+        worst = max(worst, starts[last_row + offset] + schedule.egress_beat - first_beat)
+    spans = [starts[row + offset] + schedule.egress_beat - completion_beat(row)
+             for row in range(FRAME_ROWS)]
+    return worst, min(spans), max(spans)
 
 
 # =============================================================================
 # Run
 # =============================================================================
-def run(schedule, frames, flush_phase, gap, verbose):
-    _own_reads.clear()
+def run(schedule, frames, flush_phase, gap):
     result = Result()
     slots = frames * FRAME_ROWS + 300
     flush_beat = frames * FRAME_BEATS + flush_phase
-    first, first_sub, cancelled = generate(schedule, 0, 0, slots, flush_beat)
+    first, first_zero, cancelled = generate(schedule, 0, 0, slots, flush_beat)
     relock = flush_beat + gap
-    second, second_sub, _ = generate(schedule, 1, relock, frames * FRAME_ROWS + 140, 1 << 40)
-    result.counts["in-flight accesses cancelled by flush"] = cancelled
+    second_slots = frames * FRAME_ROWS + 140
+    second, second_zero, _ = generate(schedule, 1, relock, second_slots, 1 << 40)
+    starts = {0: slot_starts(0, slots + 8), 1: slot_starts(relock, second_slots + 8)}
+    result.count("in-flight accesses cancelled by flush", cancelled)
     accesses = first + second
-    substituted = first_sub + second_sub
-    result.counts["slots"] = len({(a.epoch, a.slot) for a in accesses})
-    result.counts["frames per lock"] = frames
+    substituted = first_zero + second_zero
+    result.count("slots", len({(a.epoch, a.slot) for a in accesses}))
 
-    check_pipeline(schedule, result)
-    check_conflicts(accesses, result)
-    read_tags = simulate(schedule, accesses, result)
-    check_visibility(schedule, accesses, substituted, read_tags, result)
+    def starts_of(access):
+        bounds = starts[access.epoch]
+        return bounds[next_slot(bounds, access.beat)]
+
+    check_conflicts(schedule, accesses, starts_of, result)
+    tags = simulate(schedule, accesses, result)
+    check_visibility(schedule, accesses, substituted, tags, result)
+    check_conversion(schedule, accesses, result)
     table = check_pairs(schedule, accesses, result)
-    check_within_stage(schedule, accesses, result)
-    check_rings(schedule, accesses, result)
-    return result, table
+    check_within_stage(accesses, result)
+    check_rings(accesses, result)
+    check_pipeline(schedule, accesses, starts, result)
+    window = (120, frames * FRAME_ROWS)
+    return result, table, storage(schedule, accesses, starts, window), \
+        busiest(accesses, starts, window)
 
 
-def print_result(title, result, table, verbose):
+def print_result(title, result, table):
     print(f"{title}: {'PASS' if result.passed else 'FAIL'}")
     for name in sorted(result.counts):
-        print(f"  {name:<36} {result.counts[name]}")
+        print(f"  {name:<40} {result.counts[name]}")
     for check, texts in sorted(result.errors.items()):
         for text in texts:
             print(f"  {check}: {text}")
-    if verbose and table:
+    if table:
         print("  close pairs (array, writer, reader, column, slots apart): seen, count")
         for group, seen, count in table:
-            if group[4] <= 6:
+            if group[4] <= 5:
                 print(f"    {str(group):<44} {'seen' if seen else 'not seen':<9} {count}")
 
 
-MUTANTS = {
-    "two row classes": dict(classes=2, soft_rows=66, hard_rows=42),
-    "soft write one beat late": dict(soft_write_extra=1),
-    "arrival in the read beat": dict(arrival_beat=0),
-    "hard ring of 36 rows": dict(hard_rows=36),
-    "soft ring of 60 rows": dict(soft_rows=60),
-    "stage 4 front without merge": dict(merge_s4_front=False),
-    "stage 5 back without merge": dict(merge_s5_back=False),
-    "hard visibility of 4 slots": dict(hard_visible=4),
-    "soft visibility of 6 slots": dict(soft_visible=6),
-}
+def print_storage(rows):
+    print(f"storage per lane in {MACRO} ({MACRO_AREA} um2 each), steady state of the first lock")
+    print(f"  {'array':<6} {'banks':>5} {'macros':>6} {'words used':>16} {'used':>6} "
+          f"{'per macro and beat':>19}")
+    total = [0, 0, 0, 0.0]
+    for array, banks, macros, used, provided, rate in rows:
+        print(f"  {array:<6} {banks:>5} {macros:>6} {used:>7} / {provided:<6} "
+              f"{100 * used / provided:>5.1f}% {rate:>19.3f}")
+        total[0] += macros
+        total[1] += used
+        total[2] += provided
+        total[3] += rate * macros
+    print(f"  {'total':<6} {'':>5} {total[0]:>6} {total[1]:>7} / {total[2]:<6} "
+          f"{100 * total[1] / total[2]:>5.1f}% {total[3] / total[0]:>19.3f}")
+    print(f"  both lanes: {LANES * total[0]} macros, "
+          f"{LANES * total[0] * MACRO_AREA / 1e6:.3f} mm2")
+
+
+def mutants():
+    def moved(table, key, value):
+        entries = dict(table)
+        entries[key] = value
+        return tuple(sorted(entries.items()))
+
+    base = Schedule()
+    return {
+        "arrival write in beat 1": dict(arrival_beat=1),
+        "stage 1 front extrinsic written after stage 2 reads it":
+            dict(writes=moved(base.writes, ("s1f", "FE"), (5, 1, ALL)),
+                 reads=moved(base.reads, ("s2b", "FE"), (0, HIGH))),
+        "soft writes one slot early":
+            dict(writes=tuple((key, (4, beat, columns) if lag == 5 else (lag, beat, columns))
+                              for key, (lag, beat, columns) in base.writes)),
+        "stage 4 front write in slot s + 2":
+            dict(writes=moved(base.writes, ("s4f", "D"), (2, 3, ALL))),
+        "back extrinsics of all stages in one bank class": dict(back_by_stage=False),
+        "channel ring of 60 rows": dict(llr_rows=60),
+        "front extrinsic ring of 38 rows": dict(front_rows=38),
+        "hard ring of 40 rows": dict(hard_rows=40),
+        "sign ring of 52 rows": dict(sign_rows=52),
+        "decision registers one row short": dict(decision_depth=-5),
+        "stage 4 front without merge": dict(merge_s4_front=False),
+        "stage 5 back without merge": dict(merge_s5_back=False),
+        "hard visibility of 4 slots": dict(hard_visible=4),
+        "soft visibility of 6 slots": dict(soft_visible=6),
+        "egress one slot early": dict(egress_slots=103),
+    }
 
 
 def main():
@@ -556,18 +768,18 @@ def main():
     parser.add_argument("--flush-phase", type=int, default=537, help="flush beat within a frame")
     parser.add_argument("--gap", type=int, default=3001, help="beats from flush to relock")
     parser.add_argument("--self-test", action="store_true", help="also run broken schedules")
-    parser.add_argument("-v", "--verbose", action="store_true")
     args = parser.parse_args()
     if args.frames < 3:
         parser.error("at least three frames per lock")
 
     lengths = slot_lengths()[:FRAME_ROWS]
     print(f"slot lengths per frame: {lengths.count(4)} of 4 beats, {lengths.count(5)} of 5 beats")
-    print(f"5-beat slots at frame rows {[r for r, n in enumerate(lengths) if n == 5]}")
 
     schedule = Schedule()
-    result, table = run(schedule, args.frames, args.flush_phase, args.gap, args.verbose)
-    print_result("schedule", result, table, True)
+    result, table, rows, most = run(schedule, args.frames, args.flush_phase, args.gap)
+    print_result("schedule", result, table)
+    print_storage(rows)
+    print(f"most accesses of one bank in one slot: {most}")
 
     worst, row_best, row_worst = latency(schedule)
     print(f"row completion to egress read: {row_best} to {row_worst} beats")
@@ -575,9 +787,9 @@ def main():
     passed = result.passed
 
     if args.self_test:
-        for name, change in MUTANTS.items():
+        for name, change in mutants().items():
             mutant = dataclasses.replace(schedule, **change)
-            mutant_result, _ = run(mutant, 3, args.flush_phase, args.gap, False)
+            mutant_result, _, _, _ = run(mutant, 3, args.flush_phase, args.gap)
             caught = not mutant_result.passed
             kinds = ", ".join(sorted(mutant_result.errors)) or "nothing"
             print(f"deliberate fault '{name}': {'caught' if caught else 'MISSED'} ({kinds})")
