@@ -40,7 +40,7 @@ def events_of(llr, beats):
 
 def beats_for(frames):
     """Beats up to the hand-over of the last row of `frames` frames."""
-    return start(frames * FRAME_ROWS - 1 + 101) + 12 + 1
+    return start(frames * FRAME_ROWS - 1 + 104) + 3 + 1
 
 
 # =============================================================================
@@ -73,11 +73,11 @@ class CleanStreamTest(unittest.TestCase):
             self.assertEqual((handover.ones, handover.zeros, handover.uncorrectable), (0, 0, 0))
 
     def test_hand_over_beats(self):
-        # egress read in beat 12 of slot R + 101, 430 to 431 beats after row R completes
+        # egress read in beat 3 of slot R + 104, 433 to 435 beats after row R completes
         for handover in self.handovers:
-            self.assertEqual(handover.beat, start(handover.row + 101) + 12)
+            self.assertEqual(handover.beat, start(handover.row + 104) + 3)
             done = 1190 * (handover.row // FRAME_ROWS) + completion(handover.row % FRAME_ROWS)
-            self.assertIn(handover.beat - done, (430, 431))
+            self.assertIn(handover.beat - done, (433, 434, 435))
 
     def test_codeword_unchanged_by_every_stage(self):
         core = self.core
@@ -300,9 +300,9 @@ class FlushTest(unittest.TestCase):
         # the old lock stops at the flush, the new one starts from row 0
         old = [h for h in handovers if h.beat < cut]
         new = [h for h in handovers if h.beat >= cut]
-        self.assertEqual([h.row for h in old], [r for r in range(600) if start(r + 101) + 12 < cut])
+        self.assertEqual([h.row for h in old], [r for r in range(600) if start(r + 104) + 3 < cut])
         self.assertEqual(new[0].row, 0)
-        self.assertEqual(new[0].beat, cut + start(101) + 12)
+        self.assertEqual(new[0].beat, cut + start(104) + 3)
         self.assertEqual([h.row for h in new], list(range(len(new))))
         self.assertGreaterEqual(len(new), FRAME_ROWS)
         for handover in new:
@@ -357,6 +357,24 @@ class OrderedModelTest(unittest.TestCase):
             self.assertTrue(np.array_equal(final[:, complete], ordered[:, complete]))
             self.assertGreater(int((ordered[:, complete] != coded[:, complete]).sum()), 100)
             self.assertFalse(np.array_equal(exact[:, complete], ordered[:, complete]))
+
+    def test_visibility_of_the_banked_schedule_equals_four_and_two(self):
+        # every close write and read pair is an odd number of slots apart, so
+        # seeing soft writes after 5 slots and hard writes after 3 decodes as 4 and 2
+        for engine in (siso.Engine(), siso.Engine().floating()):
+            rng = np.random.default_rng(12)
+            _, coded = stream(rng, 2)
+            coded = coded[:, :300]
+            received = channel.transmit(coded[0], coded[1], 13.4, rng)
+            llr = np.stack(channel.llr(received, 13.4))
+            if engine.fixed:
+                llr = channel.quantise(llr, 0.5)
+            banked, core = window.decode_lanes(llr, engine)
+            earlier, _ = window.decode_lanes(llr, engine, soft_visible=4, hard_visible=2)
+            self.assertEqual((window.SOFT_VISIBLE, window.HARD_VISIBLE), (5, 3))
+            self.assertTrue(np.array_equal(banked, earlier))
+            self.assertGreater(core.stats["soft_failures"], 0)
+            self.assertGreater(int((banked[:, :279] != coded[:, :279]).sum()), 100)
 
 
 class EncoderTest(unittest.TestCase):

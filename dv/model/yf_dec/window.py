@@ -27,10 +27,11 @@ FIRST_BEAT_LLRS = 80
 BEAT_LLRS = 496
 FRAME_LANE_BITS = FRAME_ROWS * ROW_BITS
 
-SOFT_VISIBLE = 4
-HARD_VISIBLE = 2
-EGRESS_BEAT = 12
+SOFT_VISIBLE = 5
+HARD_VISIBLE = 3
 EGRESS_LAG = 101
+EGRESS_SLOTS = 104
+EGRESS_BEAT = 3
 HISTORY_ROWS = SPAN
 
 # engine calls stay small, because the engine slows down past about 100
@@ -90,8 +91,8 @@ class Read:
 class Core:
     """Window arrays of any number of lanes, advanced one slot at a time.
 
-    Every read of slot s sees soft writes of slots up to s - 4 and hard writes
-    of slots up to s - 2, applied in slot order. Hard writes carry a mask, so
+    Every read of slot s sees soft writes of slots up to s - 5 and hard writes
+    of slots up to s - 3, applied in slot order. Hard writes carry a mask, so
     the merge registers of the RTL need no model of their own.
     """
 
@@ -214,7 +215,7 @@ class Core:
         self.stats["soft_decodes"] += decoded.size
         self.stats["soft_failures"] += int((~decoded).sum())
 
-        # writes, seen from slot + 4
+        # writes, seen from slot + 5
         for position, (stage, row) in enumerate(stages):
             index = braid.component_index(row)
             back = index[:, N:].reshape(-1)
@@ -405,11 +406,12 @@ class Window:
             if bool(first) != (frame_beat == 0):
                 raise ValueError(f"beat {beat}: first flag {first} at frame beat {frame_beat}")
 
-            # slot start, egress 12 beats later
+            # slot start, egress in beat 3 of slot R + 104
             if core.next_slot < core.rows and slot_start(core.next_slot) == lock_beat:
                 result = core.slot(core.next_slot)
                 if result is not None:
-                    scheduled.append((beat + EGRESS_BEAT, result))
+                    egress = slot_start(result["row"] + EGRESS_SLOTS) + EGRESS_BEAT
+                    scheduled.append((beat + egress - lock_beat, result))
             while scheduled and scheduled[0][0] == beat:
                 handovers.append(self._hand_over(*scheduled.pop(0)))
 
