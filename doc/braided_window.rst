@@ -11,10 +11,10 @@ Braided decoder window
 
 Each lane of the braided decoder keeps its block rows in circular rings built
 from the one-port macro ``fakeram7_64x256`` of the ASAP7 platform, reached
-through the RAM wrapper ``yf_ram_1p``. Every RAM access of a slot takes place
-in one of the beats 0 to 3 of some slot, at a position fixed by the agent,
-the array and the slot, so no access depends on the lengths of the slots in
-between. The banks are chosen so that no bank sees two accesses in one beat,
+through the RAM wrapper ``yf_ram_1p``. Every RAM access takes place in one
+of the beats 0 to 3 of a slot, at a position fixed by the agent, the array
+and the slot of the decode, so no access depends on the lengths of the slots
+in between. The banks are chosen so that no bank sees two accesses in one beat,
 and the reads of every stage are spread over the four beats. Both lanes have
 the same arrays and the same schedule, and they complete block rows in the
 same beat.
@@ -253,8 +253,9 @@ is why stage 3 writes in beats 2 and 3 only. Three slots are at least 12
 beats, so every hard write in slot ``s + 3`` finds its results ready. The
 round trip is counted from the first read of a decode to its last write, and
 the limit is 25 beats. The start-up slots, in which a decode skips the reads
-of history rows, give round trips one beat shorter. An engine must have exactly the latency given, and a shorter engine
-is padded with beat-enabled delay registers.
+of history rows, give round trips one beat shorter. An engine must have
+exactly the latency given, and a shorter engine is padded with beat-enabled
+delay registers.
 
 Engine registers move only in a beat. The soft engine's pipeline runs on a
 clock gated by its beat enable (``yf_clk_gate``), because the enable would
@@ -353,8 +354,8 @@ follows. A read made by a decode in slot ``s`` sees exactly these writes:
 
 Writes to one word are applied in the order of their decode slots. Every
 close pair of a write and a read of one block is an odd number of slots
-apart, so the rule gives the same values as the earlier rule of 4 and 2
-slots. Soft writes land in slot ``s + 5`` before the only reads of the same
+apart, so the rule gives the same values as a rule of 4 and 2 slots, which
+``test_window`` confirms on a noisy stream. Soft writes land in slot ``s + 5`` before the only reads of the same
 block in that slot (the FE of column 3 read by the next stage's back decode),
 and stage 4 front writes land in slot ``s + 3`` before stage 5 back reads the
 same block of column 2.
@@ -399,8 +400,9 @@ of stage 3 and the FE that the slot rule shows. For ``C`` >= 3 that FE is the
 one that stage 3 front wrote in slot ``X + 61 - 2C``, and ``L`` and the BE
 have not changed since stage 3 front read them, so the decision that stage 3
 front places in H is the model's conversion. The H entry is written at the
-end of beat 21 of slot ``X + 61 - 2C`` and is read in beats 2 to 5 of slot
-``X + 60``, which is at least 5 slots later. For ``C`` <= 2 stage 4 reads L,
+end of beat 21 counted from the start of slot ``X + 61 - 2C``, and it is read
+in beats 2 to 5 counted from the start of slot ``X + 60``, at least 5 slots
+later. For ``C`` <= 2 stage 4 reads L,
 BE and FE itself.
 
 7. Hard writes without a write mask
@@ -559,9 +561,10 @@ four accesses in a slot. The two L banks of a column and the two BE banks
 each hold half of a ring, so they fill about half their words. A smaller
 soft macro would fill better but give fewer bits per access, and the
 bandwidth of the soft arrays sets the bank count, because a soft word is
-accessed about every 9 slots and lives about 60. H (7,680 bits) and the other
-registers of section 5.2 are not in macros, and every register array holds
-at most 4,096 bits.
+accessed about every 9 slots and lives about 60. H is the only addressed
+array kept in registers, at most 2,560 bits per column. The other registers
+of section 5.2 are pipeline registers, which are read in parallel by the
+batch selects and cannot sit in a macro.
 
 11.2 Schedule checker
 ---------------------
