@@ -938,7 +938,7 @@ An interval that held an outage therefore raises SF even though nothing was
 decoded in it, and it leaves SD as it was, because its count of corrected
 bits says nothing about the line. A ``SD_CLEAR`` at or above ``SD_SET``
 removes the hysteresis. ``STATUS.SD`` and ``STATUS.SF`` take the decision in
-the third cycle after the last cycle of the interval, and the ``SD`` and
+the second cycle after the last cycle of the interval, and the ``SD`` and
 ``SF`` causes are set in the same cycle when a bit changes (section 7.4).
 
 While the receive direction is stopped, no interval runs and both alarms

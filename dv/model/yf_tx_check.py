@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from yf_model import tx  # noqa: E402
 from yf_model import galois_check  # noqa: E402
+from yf_model import inject  # noqa: E402
 from yf_model import stc  # noqa: E402
 from yf_model.hexio import read_host_file, read_line_file  # noqa: E402
 
@@ -100,6 +101,60 @@ def align(recovered, known, accepted):
 
 
 # =============================================================================
+# Error injector
+# =============================================================================
+def injection_periods(number, cycles, entries):
+    """Line beat ranges [first, end) of one segment that the injector covers.
+
+    An enable written in access phase a reaches the beats from cycle a + 2 on.
+    The injector also restarts at every start of the transmit direction, so
+    an enable written before the start covers the segment from its first beat.
+    """
+    periods = []
+    config = None
+    first = 0
+    for segment, cycle, enable, rate_word, seed_word in entries:
+        if segment > number:
+            break
+        beat = 0 if segment < number else int(np.searchsorted(cycles, cycle + 2))
+        if config is not None and segment == number:
+            periods.append((first, beat, config))
+        config = inject.InjectConfig.from_words(rate_word, seed_word) if enable else None
+        first = beat
+    if config is not None:
+        periods.append((first, len(cycles), config))
+    return [period for period in periods if period[1] > period[0]]
+
+
+def injected(number, cycles, args):
+    """Inversions that the model places on the line beats of one segment."""
+    mode = getattr(args, "modes", None)
+    mode = mode[number] if mode else "braided"
+    mask = np.zeros((len(cycles), tx.BEAT_W), dtype=np.uint8)
+    periods = injection_periods(number, cycles, args.inject)
+    for first, end, config in periods:
+        frame_beat = np.arange(first, end) % inject.FRAME_BEATS[mode]
+        mask[first:end], _ = inject.flip_mask(config, end - first, frame_beat == 0, mode)
+    return mask, [(first, end, config, mode) for first, end, config in periods]
+
+
+def check_rate(report, number, periods, sent, expected, mask):
+    """Inversions on the line against the model and the programmed rate."""
+    for first, end, config, mode in periods:
+        frame_beat = np.arange(first, end) % inject.FRAME_BEATS[mode]
+        bits = inject.eligible_bits(end - first, frame_beat == 0, mode)
+        seen = int(np.count_nonzero(sent[first:end] != expected[first:end]))
+        mean, bound = inject.rate_bound(config, bits)
+        report.note("injector on beats %d to %d at rate %.3g: %d bits inverted, model %d, "
+                    "%.1f expected, measured rate %.3g" % (
+                        first, end - 1, config.rate, seen, int(mask[first:end].sum()), mean,
+                        seen / bits))
+        report.check(abs(seen - mean) <= bound, "segment %d: %d inversions over %d bits, "
+                     "%.1f +- %.1f expected at rate %.3g" % (number, seen, bits, mean, bound,
+                                                            config.rate))
+
+
+# =============================================================================
 # One segment
 # =============================================================================
 def check_segment(report, number, cycles, line, pilot, accepted, args):
@@ -108,6 +163,9 @@ def check_segment(report, number, cycles, line, pilot, accepted, args):
     print("segment %d: %s, %d line beats, %d accepted host beats" % (number, mode, len(line), len(accepted)))
     frames = len(line) / model.FRAME_BEATS
     report.note("%.2f frames captured" % frames)
+    sent = line
+    mask, periods = injected(number, cycles, args)
+    line = line ^ mask
 
     if not report.check(len(line) > 0, "segment %d has no line beats" % number):
         return 0
@@ -140,6 +198,7 @@ def check_segment(report, number, cycles, line, pilot, accepted, args):
     host = np.array(sequence + fill, dtype=np.uint8).reshape(-1, tx.BEAT_W)
     expected = model.model_line(host, len(line))
     diff = expected != line
+    check_rate(report, number, periods, sent, expected, mask)
     frame_classes = stc_bit_classes() if mode == "staircase" else bit_classes()
     classes = np.tile(frame_classes, (-(-len(line) // model.FRAME_BEATS), 1))[:len(line)]
     for code, name in enumerate(CLASS_NAMES):
@@ -251,6 +310,8 @@ def main():
     report.check(segments == list(range(args.segments)),
                  "line beats in segments %s, expected 0 to %d" % (segments, args.final_segment))
 
+    args.inject = [tuple(int(word) for word in words[1:6])
+                   for words in read_results(args.results) if words[0] == "inject"]
     inserted = {}
     for number in range(args.segments):
         pick = line_segment == number

@@ -428,6 +428,9 @@ def check(options):
         len(pairs), unflagged_wrong))
 
     measure_latency(report, options, model, stimulus, stimulus_cycles, pairs, out_cycle)
+    if options.alarms:
+        rx_counters.check_alarms(report, model, expected, out_cycle, out_user, out_data,
+                                 options.alarms.split(","))
 
     if options.mode == "recovery":
         impairment = int(stimulus_cycles[min(options.impairment_beat, len(stimulus_cycles) - 1)])
@@ -542,6 +545,8 @@ def main():
         "counters", "mode_switch"])
     chk.add_argument("--impairment-beat", type=int, default=0)
     chk.add_argument("--impairment-cycle", type=int)
+    chk.add_argument("--alarms", default="", help="also check the alarm polls, each named "
+                     "alarm (SD, SF) must be raised and cleared")
     options = parser.parse_args()
     if options.command == "gen":
         return generate(options)

@@ -305,3 +305,175 @@ def check(report, model, expected, out_cycle, out_user, out_data, path="tb_resul
 
 def short(values):
     return values if len(values) == 1 else "%d to %d" % (values[0], values[-1])
+
+
+# =============================================================================
+# Signal degrade and signal fail
+# =============================================================================
+# An event modelled in cycle m reaches the register block between m - EARLY
+# and m + LATE, the windows of the snapshot check above.
+EARLY = QUIET_AFTER
+LATE = QUIET_BEFORE
+
+# STATUS shows the decision of an interval from this many cycles after its
+# last cycle.
+DECISION_DELAY = 2
+
+INT_SD = 1 << 5
+INT_SF = 1 << 6
+STATUS_SD = 1 << 8
+STATUS_SF = 1 << 9
+
+
+class Alarms:
+    """Allowed SD and SF states after every interval of a run.
+
+    Every count of an interval is a range, because an event close to an end
+    of the interval may fall on either side of it. A state that the range
+    leaves open is carried as a set of both values.
+    """
+
+    def __init__(self, events, interval, sd_set, sd_clear, sf_set):
+        self.events = events
+        self.interval = interval if interval else 1 << 24
+        self.sd_set = sd_set
+        self.sd_clear = sd_clear
+        self.sf_set = sf_set
+        model = events.model
+        self.locked = [(lock["cycle"], lock.get("end_cycle", 1 << 62)) for lock in model.locks]
+        self.los = events.los
+
+    def _range(self, items, start, end):
+        """(certain, possible) sums of (cycle, value, sure) items in [start, end]."""
+        low = high = 0
+        for cycle, value, sure in items:
+            if start + EARLY <= cycle <= end - LATE and sure:
+                low += value
+            if start - LATE <= cycle <= end + EARLY:
+                high += value
+        return low, high
+
+    def _unlocked(self, start, end):
+        """(certain, possible) unlocked time in [start, end]."""
+        maybe_locked = [(a - EARLY, b + LATE) for a, b in self.locked]
+        sure_locked = [(a + LATE, b - EARLY) for a, b in self.locked]
+
+        def covered(spans):
+            cursor = start
+            for a, b in sorted(spans):
+                if a > cursor:
+                    break
+                cursor = max(cursor, b + 1)
+            return cursor > end
+        return not covered(maybe_locked), not covered(sure_locked)
+
+    def decide(self, start, end, sd_states):
+        rows = [(cycle, ones + zeros, sure) for cycle, ones, zeros, _, _, sure in self.events.rows]
+        failed = [(cycle, 1, sure) for cycle, sure in self.events.failed]
+        los = [(cycle, 1, True) for cycle in self.los]
+        c_low, c_high = self._range(rows, start, end)
+        f_low, f_high = self._range(failed, start, end)
+        l_low, l_high = self._range(los, start, end)
+        u_sure, u_maybe = self._unlocked(start, end)
+
+        sf_states = set()
+        if f_low > self.sf_set or u_sure or l_low:
+            sf_states.add(1)
+        elif f_high > self.sf_set or u_maybe or l_high:
+            sf_states.update((0, 1))
+        else:
+            sf_states.add(0)
+
+        points = {c_low, c_high}
+        points.update(v for v in (self.sd_clear, self.sd_clear + 1, self.sd_set, self.sd_set + 1)
+                      if c_low <= v <= c_high)
+        next_sd = set()
+        for sd in sd_states:
+            if 1 in sf_states:
+                next_sd.add(sd)
+            if 0 in sf_states:
+                for count in points:
+                    if count > self.sd_set:
+                        next_sd.add(1)
+                    elif count <= self.sd_clear:
+                        next_sd.add(0)
+                    else:
+                        next_sd.add(sd)
+        return sf_states, next_sd, (c_low, c_high, f_low, f_high, u_sure, u_maybe, l_low, l_high)
+
+    def run(self, first, last):
+        """Decisions of the intervals from cycle `first` that end before `last`.
+
+        Returns a list of (end cycle, SD states, SF states, counts).
+        """
+        sd_states = {0}
+        result = []
+        start = first
+        while start + self.interval - 1 < last:
+            end = start + self.interval - 1
+            sf_states, sd_states, counts = self.decide(start, end, sd_states)
+            result.append((end, set(sd_states), sf_states, counts))
+            start = end + 1
+        return result
+
+
+def read_alarm_log(path):
+    """Interval start, thresholds and STATUS polls logged by the testbench."""
+    setup, polls = None, []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "alarm_setup":
+                setup = dict(start=int(words[1]), interval=int(words[2]), sd_set=int(words[3]),
+                             sd_clear=int(words[4]), sf_set=int(words[5]))
+            elif words[0] == "alarm_poll":
+                polls.append(dict(label=words[1], cycle=int(words[2]), status=int(words[3]),
+                                  causes=int(words[4]), irq=int(words[5])))
+    return setup, polls
+
+
+def check_alarms(report, model, expected, out_cycle, out_user, out_data, exercised,
+                 path="tb_results.txt"):
+    """Compare every logged STATUS poll with the allowed alarm states.
+
+    Each alarm named in `exercised` must have been seen both raised and
+    cleared.
+    """
+    events = Events(model, expected, out_cycle, out_user, out_data)
+    setup, polls = read_alarm_log(path)
+    if not report.check(setup is not None and len(polls) > 0,
+                        "the testbench logged no alarm setup or no STATUS poll"):
+        return
+    alarms = Alarms(events, setup["interval"], setup["sd_set"], setup["sd_clear"],
+                    setup["sf_set"])
+    decisions = alarms.run(setup["start"], max(p["cycle"] for p in polls) + 1)
+    seen = {"SD": set(), "SF": set()}
+    previous = 0
+    for poll in polls:
+        done = [d for d in decisions if d[0] + DECISION_DELAY <= poll["cycle"]]
+        sd_states, sf_states = (done[-1][1], done[-1][2]) if done else ({0}, {0})
+        counts = done[-1][3] if done else None
+        sd = int(bool(poll["status"] & STATUS_SD))
+        sf = int(bool(poll["status"] & STATUS_SF))
+        seen["SD"].add(sd)
+        seen["SF"].add(sf)
+        print("alarm poll %s in cycle %d after %d intervals: SD %d SF %d, model SD %s SF %s, "
+              "counts %s" % (poll["label"], poll["cycle"], len(done), sd, sf, sorted(sd_states),
+                             sorted(sf_states), counts))
+        report.check(sd in sd_states and sf in sf_states,
+                     "poll %s in cycle %d: SD %d SF %d, model SD %s SF %s" % (
+                         poll["label"], poll["cycle"], sd, sf, sorted(sd_states),
+                         sorted(sf_states)))
+        changed = (INT_SD if (sd != previous & 1) else 0) | \
+            (INT_SF if (sf != (previous >> 1) & 1) else 0)
+        report.check(poll["causes"] & (INT_SD | INT_SF) == changed,
+                     "poll %s: INT_STATUS SD and SF 0x%02x, the alarms changed 0x%02x since the "
+                     "last poll" % (poll["label"], poll["causes"] & (INT_SD | INT_SF), changed))
+        report.check(poll["irq"] == int(changed != 0),
+                     "poll %s: o_irq %d with SD and SF causes 0x%02x enabled" % (
+                         poll["label"], poll["irq"], changed))
+        previous = sd | sf << 1
+    for name in exercised:
+        report.check(seen[name] == {0, 1}, "%s was never both raised and cleared" % name)
