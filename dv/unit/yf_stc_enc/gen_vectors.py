@@ -8,7 +8,8 @@ stc_enc_stimulus.txt holds the runs of the encoder in order. A run is the
 line `run PAIRS END CUT`, followed by PAIRS lines of one information row pair
 each (956 bits in hex, most significant digit first). END is `drain` when the
 testbench waits for every word of the run before it stops the encoder, and
-`cut` when it stops the encoder after CUT row pairs without waiting.
+`cut` or `reset` when it stops the encoder after CUT row pairs without
+waiting, by i_run or by i_rst_n.
 
 stc_enc_expected.txt holds, for every run, the line `run WORDS` followed by
 WORDS lines `FIRST CODED`, the complete coded words of the row pairs of the
@@ -68,12 +69,14 @@ def plan(rng):
     """(pairs, end, cut) of each run.
 
     The first run crosses a frame boundary. Every run starts from block 0, so
-    the later ones also check that a stop clears the code.
+    the later ones also check that a stop or a reset clears the code.
     """
     return [
         (PAIRS_PER_FRAME + 3 * PAIRS_PER_BLOCK + int(rng.integers(0, PAIRS_PER_BLOCK)), "drain", 0),
         (2 * PAIRS_PER_BLOCK, "cut", int(rng.integers(PAIRS_PER_BLOCK - 20, PAIRS_PER_BLOCK + 20))),
         (2 * PAIRS_PER_BLOCK + int(rng.integers(1, 40)), "drain", 0),
+        (2 * PAIRS_PER_BLOCK, "reset", int(rng.integers(PAIRS_PER_BLOCK + 1, 2 * PAIRS_PER_BLOCK))),
+        (PAIRS_PER_BLOCK + int(rng.integers(1, 40)), "drain", 0),
     ]
 
 
@@ -91,7 +94,7 @@ def main():
             stimulus.write("run %d %s %d\n" % (count, end, cut))
             stimulus.writelines("%s\n" % word for word in hex_from_bits(pairs))
 
-            given = pairs[:cut] if end == "cut" else pairs
+            given = pairs if end == "drain" else pairs[:cut]
             words = coded_words(given)
             expected.write("run %d\n" % len(words))
             for index, word in enumerate(hex_from_bits(words) if len(words) else []):

@@ -154,14 +154,15 @@ module tb_yf_stc_enc;
 
     more = $fscanf(stimulus, "%s %d %s %d", kind, count, ending, cut) == 4;
     if (!more) return;
-    check(kind == "run" && (ending == "drain" || ending == "cut"), "stimulus file: bad run header");
+    check(kind == "run" && (ending == "drain" || ending == "cut" || ending == "reset"),
+          "stimulus file: bad run header");
     for (int index = 0; index < count; index++) begin
       check($fscanf(stimulus, "%h", value) == 1, "stimulus file: short run");
       pairs.push_back(value);
     end
     read_expected(expected);
     received = 0;
-    sent = ending == "cut" ? cut : count;
+    sent = ending == "drain" ? count : cut;
     $display("run of %0d row pairs from cycle %0d, %s after %0d, %0d words expected", count, cycle,
              ending, sent, expected_word.size());
 
@@ -172,12 +173,19 @@ module tb_yf_stc_enc;
 
     // A cut holds the output from its last row pair on, so the last words
     // are still inside the encoder when it stops.
-    if (ending == "cut") begin
+    if (ending != "drain") begin
       stall = 1'b1;
       repeat ($urandom_range(0, 3)) @(posedge clk);
-      stop_encoder(2 + $urandom_range(0, 3));
+      if (ending == "reset") begin
+        rst_n <= 1'b0;
+        stop_encoder(2 + $urandom_range(0, 3));
+        rst_n <= 1'b1;
+        @(posedge clk);
+      end else begin
+        stop_encoder(2 + $urandom_range(0, 3));
+      end
       stall = 1'b0;
-      $display("cut in cycle %0d with %0d of %0d words taken", cycle, received,
+      $display("%s in cycle %0d with %0d of %0d words taken", ending, cycle, received,
                expected_word.size());
       return;
     end
