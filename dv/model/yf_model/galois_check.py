@@ -7,6 +7,7 @@ from functools import lru_cache
 import galois
 import numpy as np
 
+from . import stc
 from .tx import B, N, SPAN, encode_components
 
 GF2 = galois.GF(2)
@@ -209,8 +210,6 @@ def inner_check_words(words):
 
 def check_stc_encoder(count=48, seed=11):
     """Compare the model's staircase and inner encoders with galois on random messages."""
-    from . import stc
-
     g = stc_generator()
     rng = np.random.default_rng(seed)
     messages = rng.integers(0, 2, size=(count, STC_COMPONENT_W - 32), dtype=np.uint8)
