@@ -18,6 +18,13 @@
 #define YF_REG_PILOT_CHECK              0x024u
 #define YF_REG_LOS_TIMEOUT              0x028u
 #define YF_REG_EXT_SCALE                0x030u
+#define YF_REG_INJECT_CTRL              0x040u
+#define YF_REG_INJECT_RATE              0x044u
+#define YF_REG_INJECT_SEED              0x048u
+#define YF_REG_ALARM_INTERVAL           0x050u
+#define YF_REG_SD_SET                   0x054u
+#define YF_REG_SD_CLEAR                 0x058u
+#define YF_REG_SF_SET                   0x05Cu
 #define YF_REG_CNT_CTRL                 0x060u
 #define YF_REG_CNT_CORRECTED_ONES_LO    0x080u
 #define YF_REG_CNT_CORRECTED_ONES_HI    0x084u
@@ -40,7 +47,7 @@
  * Reset values
  * ============================================================================= */
 #define YF_ID_RESET                     0x59464543u
-#define YF_VERSION_RESET                0x00000100u
+#define YF_VERSION_RESET                0x00000200u
 #define YF_CTRL_RESET                   0x00000000u
 #define YF_STATUS_RESET                 0x00000000u
 #define YF_INT_STATUS_RESET             0x00000000u
@@ -49,6 +56,13 @@
 #define YF_PILOT_CHECK_RESET            0x00800010u
 #define YF_LOS_TIMEOUT_RESET            0x00000100u
 #define YF_EXT_SCALE_RESET              0x000C0A08u
+#define YF_INJECT_CTRL_RESET            0x00000000u
+#define YF_INJECT_RATE_RESET            0x130B4240u
+#define YF_INJECT_SEED_RESET            0x00000001u
+#define YF_ALARM_INTERVAL_RESET         0x0008C618u
+#define YF_SD_SET_RESET                 0x00001700u
+#define YF_SD_CLEAR_RESET               0x0000024Du
+#define YF_SF_SET_RESET                 0x000001E3u
 #define YF_CNT_CTRL_RESET               0x00000000u
 #define YF_CNT_CORRECTED_ONES_LO_RESET  0x00000000u
 #define YF_CNT_CORRECTED_ONES_HI_RESET  0x00000000u
@@ -96,6 +110,10 @@
 #define YF_STATUS_TX_MODE_MASK          0x00000002u
 #define YF_STATUS_RX_LOCKED_SHIFT       4u
 #define YF_STATUS_RX_LOCKED_MASK        0x00000010u
+#define YF_STATUS_SD_SHIFT              8u
+#define YF_STATUS_SD_MASK               0x00000100u
+#define YF_STATUS_SF_SHIFT              9u
+#define YF_STATUS_SF_MASK               0x00000200u
 
 /* =============================================================================
  * INT_STATUS and INT_ENABLE
@@ -115,8 +133,7 @@
 #define YF_INT_SF_SHIFT                 6u
 #define YF_INT_SF_MASK                  0x00000040u
 
-/* SD and SF have no source in this release and read as 0 */
-#define YF_INT_IMPLEMENTED_MASK         0x0000001Fu
+#define YF_INT_IMPLEMENTED_MASK         0x0000007Fu
 
 /* =============================================================================
  * ALIGN
@@ -151,6 +168,34 @@
 #define YF_EXT_SCALE_STAGE2_MASK        0x00001F00u
 #define YF_EXT_SCALE_STAGE3_SHIFT       16u
 #define YF_EXT_SCALE_STAGE3_MASK        0x001F0000u
+
+/* =============================================================================
+ * INJECT_CTRL, INJECT_RATE and INJECT_SEED
+ * ============================================================================= */
+#define YF_INJECT_CTRL_ENABLE_SHIFT     0u
+#define YF_INJECT_CTRL_ENABLE_MASK      0x00000001u
+#define YF_INJECT_RATE_GAP_BASE_SHIFT   0u
+#define YF_INJECT_RATE_GAP_BASE_MASK    0x00FFFFFFu
+#define YF_INJECT_RATE_GAP_SPREAD_SHIFT 24u
+#define YF_INJECT_RATE_GAP_SPREAD_MASK  0x1F000000u
+#define YF_INJECT_SEED_SEED_SHIFT       0u
+#define YF_INJECT_SEED_SEED_MASK        0xFFFFFFFFu
+
+/* effective limits, rate = 1 / (GAP_BASE + (2^GAP_SPREAD - 1) / 2) */
+#define YF_INJECT_GAP_BASE_MIN          32u
+#define YF_INJECT_GAP_SPREAD_MAX        23u
+
+/* =============================================================================
+ * ALARM_INTERVAL, SD_SET, SD_CLEAR and SF_SET
+ * ============================================================================= */
+#define YF_ALARM_INTERVAL_CYCLES_SHIFT  0u
+#define YF_ALARM_INTERVAL_CYCLES_MASK   0x00FFFFFFu
+#define YF_SD_SET_BITS_SHIFT            0u
+#define YF_SD_SET_BITS_MASK             0xFFFFFFFFu
+#define YF_SD_CLEAR_BITS_SHIFT          0u
+#define YF_SD_CLEAR_BITS_MASK           0xFFFFFFFFu
+#define YF_SF_SET_BEATS_SHIFT           0u
+#define YF_SF_SET_BEATS_MASK            0x00FFFFFFu
 
 /* =============================================================================
  * CNT_CTRL and counters

@@ -155,7 +155,7 @@ package yf_pkg;
   localparam int unsigned COUNTER_W  = 48;
 
   localparam logic [31:0] ID_VALUE      = 32'h5946_4543;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0200;
 
   typedef enum logic [APB_ADDR_W-1:0] {
     REG_ID          = 12'h000,
@@ -168,6 +168,13 @@ package yf_pkg;
     REG_PILOT_CHECK = 12'h024,
     REG_LOS_TIMEOUT = 12'h028,
     REG_EXT_SCALE   = 12'h030,
+    REG_INJECT_CTRL = 12'h040,
+    REG_INJECT_RATE = 12'h044,
+    REG_INJECT_SEED = 12'h048,
+    REG_ALARM_INTERVAL = 12'h050,
+    REG_SD_SET      = 12'h054,
+    REG_SD_CLEAR    = 12'h058,
+    REG_SF_SET      = 12'h05C,
     REG_CNT_CTRL    = 12'h060,
     REG_CNT_BASE    = 12'h080
   } reg_addr_e;
@@ -198,6 +205,8 @@ package yf_pkg;
   localparam int unsigned STATUS_TX_ACTIVE = 0;
   localparam int unsigned STATUS_TX_MODE   = 1;
   localparam int unsigned STATUS_RX_LOCKED = 4;
+  localparam int unsigned STATUS_SD        = 8;
+  localparam int unsigned STATUS_SF        = 9;
 
   // interrupt causes
   localparam int unsigned INT_CAUSES      = 7;
@@ -210,7 +219,7 @@ package yf_pkg;
   localparam int unsigned INT_SF          = 6;
 
   // causes that have a source in this release
-  localparam logic [INT_CAUSES-1:0] INT_IMPLEMENTED = 7'b001_1111;
+  localparam logic [INT_CAUSES-1:0] INT_IMPLEMENTED = 7'b111_1111;
 
   // ALIGN fields
   localparam int unsigned LOCK_COUNT_W    = 4;
@@ -225,6 +234,29 @@ package yf_pkg;
   // EXT_SCALE fields, factor = value / 16
   localparam int unsigned SOFT_STAGES = 3;
   localparam int unsigned EXT_SCALE_W = 5;
+
+  // error injector: 32 lanes of 32 bits, xorshift32 per lane
+  localparam int unsigned INJECT_LANES      = 32;
+  localparam int unsigned INJECT_LANE_W     = BEAT_W / INJECT_LANES;
+  localparam int unsigned INJECT_BASE_W     = 24;
+  localparam int unsigned INJECT_SPREAD_W   = 5;
+  localparam int unsigned INJECT_SEED_W     = 32;
+  localparam int unsigned INJECT_BASE_MIN   = 32;
+  localparam int unsigned INJECT_SPREAD_MAX = 23;
+  localparam logic [INJECT_SEED_W-1:0] INJECT_LANE_KEY = 32'h9E37_79B9;
+
+  // alarm interval and thresholds
+  localparam int unsigned ALARM_INTERVAL_W = 24;
+  localparam int unsigned SD_THRESHOLD_W   = 32;
+  localparam int unsigned SF_THRESHOLD_W   = 24;
+
+  typedef struct packed {
+    logic                       enable;
+    mode_e                      mode;
+    logic [INJECT_BASE_W-1:0]   base;
+    logic [INJECT_SPREAD_W-1:0] spread;
+    logic [INJECT_SEED_W-1:0]   seed;
+  } inject_config_t;
 
   typedef struct packed {
     mode_e                                mode;
@@ -241,5 +273,17 @@ package yf_pkg;
     logic [LOS_TIMEOUT_W-1:0]             los_timeout;
     logic [SOFT_STAGES-1:0][EXT_SCALE_W-1:0] ext_scale;
   } config_t;
+
+  // injector and alarm settings, kept inside yf_regs
+  typedef struct packed {
+    logic                        inject_enable;
+    logic [INJECT_BASE_W-1:0]    inject_base;
+    logic [INJECT_SPREAD_W-1:0]  inject_spread;
+    logic [INJECT_SEED_W-1:0]    inject_seed;
+    logic [ALARM_INTERVAL_W-1:0] alarm_interval;
+    logic [SD_THRESHOLD_W-1:0]   sd_set;
+    logic [SD_THRESHOLD_W-1:0]   sd_clear;
+    logic [SF_THRESHOLD_W-1:0]   sf_set;
+  } monitor_config_t;
 
 endpackage

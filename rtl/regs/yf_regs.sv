@@ -1,5 +1,5 @@
 // =============================================================================
-// yf_regs.sv : APB4 registers, interrupts and counters
+// yf_regs.sv : APB4 registers, interrupts, counters and alarms
 // =============================================================================
 
 module yf_regs
@@ -22,10 +22,11 @@ module yf_regs
     output logic                  o_irq,
 
     // configuration and transmit state
-    output config_t o_config,
-    output logic    o_tx_run,
-    input  logic    i_tx_active,
-    input  logic    i_tx_underrun,
+    output config_t        o_config,
+    output inject_config_t o_inject,
+    output logic           o_tx_run,
+    input  logic           i_tx_active,
+    input  logic           i_tx_underrun,
 
     // receive state and events
     input  logic                    i_rx_locked,
@@ -54,14 +55,14 @@ module yf_regs
   localparam int unsigned EXT_SCALE_STRIDE = 8;
   localparam int unsigned CNT_CTRL_SNAPSHOT = 0;
   localparam int unsigned CNT_CTRL_CLEAR = 1;
+  localparam int unsigned INJECT_CTRL_ENABLE = 0;
+  localparam int unsigned INJECT_RATE_BASE = 0;
+  localparam int unsigned INJECT_RATE_SPREAD = 24;
 
   localparam int unsigned STROBES = APB_DATA_W / 8;
   localparam int unsigned COUNTER_STRIDE = 8;
   localparam int unsigned COUNTER_HI_W = COUNTER_W - APB_DATA_W;
-  localparam int unsigned COUNT_PARTS = 4;
-  localparam int unsigned COUNT_PART_W = COUNTER_W / COUNT_PARTS;
   localparam int unsigned INCREMENT_W = ROW_COUNT_W;
-  localparam int unsigned FIRST_UNIT_COUNTER = int'(CNT_FAILED_BEATS);
 
   // corrected bits of one row pair, both lanes
   localparam int unsigned ROW_COUNT_MAX = BRD_LANES * BRD_B * BRD_N;
@@ -81,6 +82,17 @@ module yf_regs
       pilot_threshold: PILOT_THRESHOLD_W'(128),
       los_timeout: LOS_TIMEOUT_W'(256),
       ext_scale: {EXT_SCALE_W'(12), EXT_SCALE_W'(10), EXT_SCALE_W'(8)}
+  };
+
+  localparam monitor_config_t MONITOR_RESET = '{
+      inject_enable: 1'b0,
+      inject_base: INJECT_BASE_W'(737_856),
+      inject_spread: INJECT_SPREAD_W'(19),
+      inject_seed: INJECT_SEED_W'(1),
+      alarm_interval: ALARM_INTERVAL_W'(575_000),
+      sd_set: SD_THRESHOLD_W'(5_888),
+      sd_clear: SD_THRESHOLD_W'(589),
+      sf_set: SF_THRESHOLD_W'(483)
   };
 
   // ===========================================================================
@@ -127,22 +139,36 @@ module yf_regs
   logic                sel_pilot_check;
   logic                sel_los_timeout;
   logic                sel_ext_scale;
+  logic                sel_inject_ctrl;
+  logic                sel_inject_rate;
+  logic                sel_inject_seed;
+  logic                sel_alarm_interval;
+  logic                sel_sd_set;
+  logic                sel_sd_clear;
+  logic                sel_sf_set;
   logic                sel_cnt_ctrl;
   logic [COUNTERS-1:0] sel_count_lo;
   logic [COUNTERS-1:0] sel_count_hi;
   logic                mapped;
 
-  assign sel_id          = (i_apb_paddr == REG_ID);
-  assign sel_version     = (i_apb_paddr == REG_VERSION);
-  assign sel_ctrl        = (i_apb_paddr == REG_CTRL);
-  assign sel_status      = (i_apb_paddr == REG_STATUS);
-  assign sel_int_status  = (i_apb_paddr == REG_INT_STATUS);
-  assign sel_int_enable  = (i_apb_paddr == REG_INT_ENABLE);
-  assign sel_align       = (i_apb_paddr == REG_ALIGN);
-  assign sel_pilot_check = (i_apb_paddr == REG_PILOT_CHECK);
-  assign sel_los_timeout = (i_apb_paddr == REG_LOS_TIMEOUT);
-  assign sel_ext_scale   = (i_apb_paddr == REG_EXT_SCALE);
-  assign sel_cnt_ctrl    = (i_apb_paddr == REG_CNT_CTRL);
+  assign sel_id             = (i_apb_paddr == REG_ID);
+  assign sel_version        = (i_apb_paddr == REG_VERSION);
+  assign sel_ctrl           = (i_apb_paddr == REG_CTRL);
+  assign sel_status         = (i_apb_paddr == REG_STATUS);
+  assign sel_int_status     = (i_apb_paddr == REG_INT_STATUS);
+  assign sel_int_enable     = (i_apb_paddr == REG_INT_ENABLE);
+  assign sel_align          = (i_apb_paddr == REG_ALIGN);
+  assign sel_pilot_check    = (i_apb_paddr == REG_PILOT_CHECK);
+  assign sel_los_timeout    = (i_apb_paddr == REG_LOS_TIMEOUT);
+  assign sel_ext_scale      = (i_apb_paddr == REG_EXT_SCALE);
+  assign sel_inject_ctrl    = (i_apb_paddr == REG_INJECT_CTRL);
+  assign sel_inject_rate    = (i_apb_paddr == REG_INJECT_RATE);
+  assign sel_inject_seed    = (i_apb_paddr == REG_INJECT_SEED);
+  assign sel_alarm_interval = (i_apb_paddr == REG_ALARM_INTERVAL);
+  assign sel_sd_set         = (i_apb_paddr == REG_SD_SET);
+  assign sel_sd_clear       = (i_apb_paddr == REG_SD_CLEAR);
+  assign sel_sf_set         = (i_apb_paddr == REG_SF_SET);
+  assign sel_cnt_ctrl       = (i_apb_paddr == REG_CNT_CTRL);
 
   for (genvar n = 0; n < COUNTERS; n++) begin : g_count_sel
     localparam logic [APB_ADDR_W-1:0] LO_ADDR = REG_CNT_BASE + APB_ADDR_W'(COUNTER_STRIDE * n);
@@ -154,24 +180,30 @@ module yf_regs
 
   assign mapped = sel_id | sel_version | sel_ctrl | sel_status | sel_int_status |
       sel_int_enable | sel_align | sel_pilot_check | sel_los_timeout | sel_ext_scale |
-      sel_cnt_ctrl | (|sel_count_lo) | (|sel_count_hi);
+      sel_inject_ctrl | sel_inject_rate | sel_inject_seed | sel_alarm_interval | sel_sd_set |
+      sel_sd_clear | sel_sf_set | sel_cnt_ctrl | (|sel_count_lo) | (|sel_count_hi);
 
   // ===========================================================================
   // Register images
   // ===========================================================================
-  config_t                  config_r;
-  logic                     tx_mode_r;
-  logic    [INT_CAUSES-1:0] int_status_r;
-  logic    [INT_CAUSES-1:0] int_enable_r;
+  config_t                          config_r;
+  monitor_config_t                  monitor_r;
+  logic                             tx_mode_r;
+  logic            [INT_CAUSES-1:0] int_status;
+  logic            [INT_CAUSES-1:0] int_enable;
 
-  logic    [APB_DATA_W-1:0] ctrl_word;
-  logic    [APB_DATA_W-1:0] status_word;
-  logic    [APB_DATA_W-1:0] int_status_word;
-  logic    [APB_DATA_W-1:0] int_enable_word;
-  logic    [APB_DATA_W-1:0] align_word;
-  logic    [APB_DATA_W-1:0] pilot_check_word;
-  logic    [APB_DATA_W-1:0] los_timeout_word;
-  logic    [APB_DATA_W-1:0] ext_scale_word;
+  logic            [APB_DATA_W-1:0] ctrl_word;
+  logic            [APB_DATA_W-1:0] status_word;
+  logic            [APB_DATA_W-1:0] int_status_word;
+  logic            [APB_DATA_W-1:0] int_enable_word;
+  logic            [APB_DATA_W-1:0] align_word;
+  logic            [APB_DATA_W-1:0] pilot_check_word;
+  logic            [APB_DATA_W-1:0] los_timeout_word;
+  logic            [APB_DATA_W-1:0] ext_scale_word;
+  logic            [APB_DATA_W-1:0] inject_ctrl_word;
+  logic            [APB_DATA_W-1:0] inject_rate_word;
+  logic                             alarm_sd;
+  logic                             alarm_sf;
 
   always_comb begin
     ctrl_word                     = '0;
@@ -188,10 +220,12 @@ module yf_regs
     status_word[STATUS_TX_ACTIVE] = i_tx_active;
     status_word[STATUS_TX_MODE]   = tx_mode_r;
     status_word[STATUS_RX_LOCKED] = i_rx_locked;
+    status_word[STATUS_SD]        = alarm_sd;
+    status_word[STATUS_SF]        = alarm_sf;
   end
 
-  assign int_status_word = APB_DATA_W'(int_status_r);
-  assign int_enable_word = APB_DATA_W'(int_enable_r);
+  assign int_status_word = APB_DATA_W'(int_status);
+  assign int_enable_word = APB_DATA_W'(int_enable);
 
   always_comb begin
     align_word                                       = '0;
@@ -218,18 +252,31 @@ module yf_regs
     end
   end
 
+  always_comb begin
+    inject_ctrl_word                     = '0;
+    inject_ctrl_word[INJECT_CTRL_ENABLE] = monitor_r.inject_enable;
+  end
+
+  always_comb begin
+    inject_rate_word                                      = '0;
+    inject_rate_word[INJECT_RATE_BASE+:INJECT_BASE_W]     = monitor_r.inject_base;
+    inject_rate_word[INJECT_RATE_SPREAD+:INJECT_SPREAD_W] = monitor_r.inject_spread;
+  end
+
   // ===========================================================================
   // Configuration registers
   // ===========================================================================
-  config_t config_nxt;
-  logic    tx_run_nxt;
-  logic    tx_mode_nxt;
+  config_t         config_nxt;
+  monitor_config_t monitor_nxt;
+  logic            tx_run_nxt;
+  logic            tx_mode_nxt;
 
   always_comb begin
     logic [APB_DATA_W-1:0] word;
 
-    word       = '0;
-    config_nxt = config_r;
+    word        = '0;
+    config_nxt  = config_r;
+    monitor_nxt = monitor_r;
 
     if (write_access && sel_ctrl) begin
       word                     = merge_write(ctrl_word, i_apb_pwdata, write_mask);
@@ -265,6 +312,39 @@ module yf_regs
         config_nxt.ext_scale[s] = word[EXT_SCALE_STRIDE*s+:EXT_SCALE_W];
       end
     end
+
+    if (write_access && sel_inject_ctrl) begin
+      word                      = merge_write(inject_ctrl_word, i_apb_pwdata, write_mask);
+      monitor_nxt.inject_enable = word[INJECT_CTRL_ENABLE];
+    end
+
+    if (write_access && sel_inject_rate) begin
+      word                      = merge_write(inject_rate_word, i_apb_pwdata, write_mask);
+      monitor_nxt.inject_base   = word[INJECT_RATE_BASE+:INJECT_BASE_W];
+      monitor_nxt.inject_spread = word[INJECT_RATE_SPREAD+:INJECT_SPREAD_W];
+    end
+
+    if (write_access && sel_inject_seed) begin
+      monitor_nxt.inject_seed = merge_write(monitor_r.inject_seed, i_apb_pwdata, write_mask);
+    end
+
+    if (write_access && sel_alarm_interval) begin
+      word = merge_write(APB_DATA_W'(monitor_r.alarm_interval), i_apb_pwdata, write_mask);
+      monitor_nxt.alarm_interval = word[ALARM_INTERVAL_W-1:0];
+    end
+
+    if (write_access && sel_sd_set) begin
+      monitor_nxt.sd_set = merge_write(monitor_r.sd_set, i_apb_pwdata, write_mask);
+    end
+
+    if (write_access && sel_sd_clear) begin
+      monitor_nxt.sd_clear = merge_write(monitor_r.sd_clear, i_apb_pwdata, write_mask);
+    end
+
+    if (write_access && sel_sf_set) begin
+      word               = merge_write(APB_DATA_W'(monitor_r.sf_set), i_apb_pwdata, write_mask);
+      monitor_nxt.sf_set = word[SF_THRESHOLD_W-1:0];
+    end
   end
 
   // The line mode follows CTRL.MODE only at a start of the transmit direction,
@@ -275,14 +355,25 @@ module yf_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       config_r  <= CONFIG_RESET;
+      monitor_r <= MONITOR_RESET;
       tx_mode_r <= MODE_BRAIDED;
     end else begin
       config_r  <= config_nxt;
+      monitor_r <= monitor_nxt;
       tx_mode_r <= tx_mode_nxt;
     end
   end
 
   assign o_config = config_r;
+
+  always_comb begin
+    o_inject        = '0;
+    o_inject.enable = monitor_r.inject_enable;
+    o_inject.mode   = mode_e'(tx_mode_r);
+    o_inject.base   = monitor_r.inject_base;
+    o_inject.spread = monitor_r.inject_spread;
+    o_inject.seed   = monitor_r.inject_seed;
+  end
   assign o_tx_run = config_r.tx_enable & ~config_r.tx_soft_reset;
   assign o_rx_run = config_r.rx_enable & ~config_r.rx_soft_reset;
 
@@ -291,10 +382,9 @@ module yf_regs
   // ===========================================================================
   logic [INT_CAUSES-1:0] cause_event;
   logic [INT_CAUSES-1:0] cause_clear;
-  logic [INT_CAUSES-1:0] int_status_nxt;
-  logic [INT_CAUSES-1:0] int_enable_nxt;
-  logic                  irq_r;
-  logic                  irq_nxt;
+  logic [INT_CAUSES-1:0] enable_word;
+  logic                  alarm_sd_event;
+  logic                  alarm_sf_event;
 
   always_comb begin
     cause_event                   = '0;
@@ -303,6 +393,8 @@ module yf_regs
     cause_event[INT_RX_LOCK_LOSS] = i_rx_lock_loss_event;
     cause_event[INT_RX_LOS]       = i_rx_los_event;
     cause_event[INT_FIFO_DROP]    = i_fifo_drop_event;
+    cause_event[INT_SD]           = alarm_sd_event;
+    cause_event[INT_SF]           = alarm_sf_event;
   end
 
   always_comb begin
@@ -310,47 +402,29 @@ module yf_regs
     if (write_access && sel_int_status) begin
       cause_clear = i_apb_pwdata[INT_CAUSES-1:0] & write_mask[INT_CAUSES-1:0];
     end
-
-    int_enable_nxt = int_enable_r;
-    if (write_access && sel_int_enable) begin
-      int_enable_nxt = INT_CAUSES'(merge_write(int_enable_word, i_apb_pwdata, write_mask));
-      int_enable_nxt = int_enable_nxt & INT_IMPLEMENTED;
-    end
   end
 
-  // An event wins over a clear of the same cycle.
-  assign int_status_nxt = ((int_status_r & ~cause_clear) | cause_event) & INT_IMPLEMENTED;
-  assign irq_nxt        = |(int_status_nxt & int_enable_nxt);
+  assign enable_word = INT_CAUSES'(merge_write(int_enable_word, i_apb_pwdata, write_mask));
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      int_status_r <= '0;
-      int_enable_r <= '0;
-      irq_r        <= 1'b0;
-    end else begin
-      int_status_r <= int_status_nxt;
-      int_enable_r <= int_enable_nxt;
-      irq_r        <= irq_nxt;
-    end
-  end
-
-  assign o_irq = irq_r;
+  yf_regs_irq u_irq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_event       (cause_event),
+      .i_clear       (cause_clear),
+      .i_enable_write(write_access && sel_int_enable),
+      .i_enable      (enable_word),
+      .o_status      (int_status),
+      .o_enable      (int_enable),
+      .o_irq         (o_irq)
+  );
 
   // ===========================================================================
   // Counters
   // ===========================================================================
-  // Increments, snapshot and clear are registered before they act, so they
-  // keep their order and the snapshot rules hold for the event cycle at the
-  // port. A counter is split into parts, and each part takes the carry of the
-  // part below it one cycle later. The value seen by a snapshot adds the
-  // carry still pending.
   logic                                 count_snapshot;
   logic                                 count_clear;
-  logic                                 snapshot_r;
-  logic                                 clear_r;
   logic [COUNTERS-1:0][INCREMENT_W-1:0] count_increment;
-  logic [COUNTERS-1:0][  COUNTER_W-1:0] count_value;
-  logic [COUNTERS-1:0][  COUNTER_W-1:0] snapshot_word_r;
+  logic [COUNTERS-1:0][  COUNTER_W-1:0] snapshot_word;
 
   assign count_snapshot = write_access & sel_cnt_ctrl & i_apb_pstrb[0] &
       i_apb_pwdata[CNT_CTRL_SNAPSHOT];
@@ -371,120 +445,42 @@ module yf_regs
     count_increment[CNT_TX_UNDERRUNS] = INCREMENT_W'(i_tx_underrun);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snapshot_r <= 1'b0;
-      clear_r    <= 1'b0;
-    end else begin
-      snapshot_r <= count_snapshot;
-      clear_r    <= count_clear;
-    end
-  end
+  yf_regs_count #(
+      .INCREMENT_W      (INCREMENT_W),
+      .INCREMENT_MAX    (ROW_COUNT_MAX),
+      .INCREMENT_SPACING(ROW_SPACING)
+  ) u_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_snapshot (count_snapshot),
+      .i_clear    (count_clear),
+      .i_increment(count_increment),
+      .o_snapshot (snapshot_word)
+  );
 
-  // The snapshot takes the count before this cycle's increment. A clear
-  // restarts from that increment, so it is not lost.
-  for (genvar n = 0; n < COUNTERS; n++) begin : g_counter
-    logic [INCREMENT_W-1:0]                   increment_r;
-    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_r;
-    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_nxt;
-    logic [COUNT_PARTS-1:0][COUNT_PART_W-1:0] part_value;
-    logic [COUNT_PARTS-1:1]                   part_full;
-    logic [COUNT_PARTS-1:1]                   upper_full_r;
-    logic [COUNT_PARTS-1:1]                   upper_full_nxt;
-    logic [COUNT_PARTS-1:0]                   value_in;
-    logic [COUNT_PARTS-2:0]                   carry_r;
-    logic [COUNT_PARTS-2:0]                   carry_nxt;
-    logic [ COUNT_PART_W:0]                   first_sum;
-    logic                                     overflow;
-
-    always_comb begin
-      for (int i = 1; i < COUNT_PARTS; i++) begin
-        part_full[i] = &part_r[i];
-      end
-    end
-
-    // The full flags of the upper parts are taken one cycle late. A part
-    // changes only with the carry from below, and the next carry from the
-    // first part comes at least COUNT_PARTS cycles after the last, so the
-    // flags above a pending carry are always current. Clear and overflow
-    // set the parts, and the flags follow at once.
-    assign upper_full_nxt = clear_r ? '0 : overflow ? '1 : part_full;
-
-    // A pending carry that would pass every part above it means the count
-    // has passed its maximum. The parts are set to all ones in the next
-    // cycle, and until then the value reads as the maximum.
-    always_comb begin
-      overflow = 1'b0;
-      for (int j = 0; j < COUNT_PARTS - 1; j++) begin
-        logic passes;
-        passes = 1'b1;
-        for (int k = j + 1; k < COUNT_PARTS; k++) begin
-          passes &= upper_full_r[k];
-        end
-        overflow |= carry_r[j] & passes;
-      end
-    end
-
-    // counting
-    always_comb begin
-      first_sum    = (clear_r ? '0 : {1'b0, part_r[0]}) + (COUNT_PART_W + 1)'(increment_r);
-      part_nxt[0]  = first_sum[COUNT_PART_W-1:0];
-      carry_nxt[0] = first_sum[COUNT_PART_W];
-      for (int i = 1; i < COUNT_PARTS; i++) begin
-        part_nxt[i] = part_r[i] + COUNT_PART_W'(carry_r[i-1]);
-      end
-      for (int i = 1; i < COUNT_PARTS - 1; i++) begin
-        carry_nxt[i] = carry_r[i-1] & part_full[i];
-      end
-
-      if (clear_r) begin
-        for (int i = 1; i < COUNT_PARTS; i++) begin
-          part_nxt[i] = '0;
-        end
-        carry_nxt[COUNT_PARTS-2:1] = '0;
-      end else if (overflow) begin
-        part_nxt  = '1;
-        carry_nxt = '0;
-      end
-    end
-
-    // Value with the pending carry added. At most one carry is pending, and
-    // it reaches every part above it that is full.
-    always_comb begin
-      for (int i = 0; i < COUNT_PARTS; i++) begin
-        value_in[i] = 1'b0;
-        for (int j = 0; j < i; j++) begin
-          logic passes;
-          passes = 1'b1;
-          for (int k = j + 1; k < i; k++) begin
-            passes &= upper_full_r[k];
-          end
-          value_in[i] |= carry_r[j] & passes;
-        end
-        part_value[i] = part_r[i] + COUNT_PART_W'(value_in[i]);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        increment_r        <= '0;
-        part_r             <= '0;
-        carry_r            <= '0;
-        upper_full_r       <= '0;
-        snapshot_word_r[n] <= '0;
-      end else begin
-        increment_r  <= count_increment[n];
-        part_r       <= part_nxt;
-        carry_r      <= carry_nxt;
-        upper_full_r <= upper_full_nxt;
-        if (snapshot_r) begin
-          snapshot_word_r[n] <= count_value[n];
-        end
-      end
-    end
-
-    assign count_value[n] = overflow ? '1 : part_value;
-  end
+  // ===========================================================================
+  // Alarms
+  // ===========================================================================
+  yf_regs_alarm u_alarm (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (o_rx_run),
+      .i_restart    (write_access && sel_alarm_interval),
+      .i_interval   (monitor_nxt.alarm_interval),
+      .i_sd_set     (monitor_r.sd_set),
+      .i_sd_clear   (monitor_r.sd_clear),
+      .i_sf_set     (monitor_r.sf_set),
+      .i_row_valid  (i_row_valid),
+      .i_row_ones   (i_row_ones),
+      .i_row_zeros  (i_row_zeros),
+      .i_failed_beat(i_failed_beat_event),
+      .i_locked     (i_rx_locked),
+      .i_los        (i_rx_los_event),
+      .o_sd         (alarm_sd),
+      .o_sf         (alarm_sf),
+      .o_sd_event   (alarm_sd_event),
+      .o_sf_event   (alarm_sf_event)
+  );
 
   // ===========================================================================
   // Read data and response
@@ -502,12 +498,19 @@ module yf_regs
         | ({APB_DATA_W{sel_align}} & align_word)
         | ({APB_DATA_W{sel_pilot_check}} & pilot_check_word)
         | ({APB_DATA_W{sel_los_timeout}} & los_timeout_word)
-        | ({APB_DATA_W{sel_ext_scale}} & ext_scale_word);
+        | ({APB_DATA_W{sel_ext_scale}} & ext_scale_word)
+        | ({APB_DATA_W{sel_inject_ctrl}} & inject_ctrl_word)
+        | ({APB_DATA_W{sel_inject_rate}} & inject_rate_word)
+        | ({APB_DATA_W{sel_inject_seed}} & monitor_r.inject_seed)
+        | ({APB_DATA_W{sel_alarm_interval}} & APB_DATA_W'(monitor_r.alarm_interval))
+        | ({APB_DATA_W{sel_sd_set}} & monitor_r.sd_set)
+        | ({APB_DATA_W{sel_sd_clear}} & monitor_r.sd_clear)
+        | ({APB_DATA_W{sel_sf_set}} & APB_DATA_W'(monitor_r.sf_set));
 
     for (int n = 0; n < COUNTERS; n++) begin
-      read_word |= {APB_DATA_W{sel_count_lo[n]}} & snapshot_word_r[n][APB_DATA_W-1:0];
+      read_word |= {APB_DATA_W{sel_count_lo[n]}} & snapshot_word[n][APB_DATA_W-1:0];
       read_word |= {APB_DATA_W{sel_count_hi[n]}}
-          & APB_DATA_W'(snapshot_word_r[n][APB_DATA_W+:COUNTER_HI_W]);
+          & APB_DATA_W'(snapshot_word[n][APB_DATA_W+:COUNTER_HI_W]);
     end
   end
 
@@ -597,72 +600,6 @@ module yf_regs
   a_pready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready)
   else $error("yf_regs: pready high during reset");
-
-  a_irq_consistent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(int_status_r & int_enable_r))
-  else $error("yf_regs: irq differs from status and enable");
-
-  a_causes_implemented :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((int_status_r | int_enable_r) & ~INT_IMPLEMENTED) == '0)
-  else $error("yf_regs: cause without a source is set");
-
-  if (COUNTER_W % COUNT_PARTS != 0 || COUNT_PART_W < 3) begin : g_count_parts
-    $error("yf_regs: counter parts do not split the counter evenly");
-  end
-
-  // A row increment must leave a single carry out of the first part.
-  if (ROW_COUNT_MAX > 2 ** COUNT_PART_W || INCREMENT_W > COUNT_PART_W + 1) begin : g_count_increment
-    $error("yf_regs: row increment too wide for the first counter part");
-  end
-
-  if (ROW_SPACING < COUNT_PARTS) begin : g_count_spacing
-    $error("yf_regs: rows closer than the carry chain is long");
-  end
-
-  function automatic logic [COUNTER_W-1:0] saturating_add(input logic [COUNTER_W-1:0] count,
-                                                          input logic [INCREMENT_W-1:0] increment);
-    logic [COUNTER_W:0] sum;
-    sum = {1'b0, count} + (COUNTER_W + 1)'(increment);
-    return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
-  endfunction
-
-  for (genvar n = 0; n < COUNTERS; n++) begin : g_count_check
-    a_count_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !clear_r |=> count_value[n] == saturating_add(
-        $past(count_value[n]), $past(g_counter[n].increment_r)
-    ))
-    else $error("yf_regs: counter %0d did not add its increment", n);
-
-    a_count_after_clear :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        clear_r |=> count_value[n] == COUNTER_W'($past(
-        g_counter[n].increment_r
-    )))
-    else $error("yf_regs: counter %0d not cleared to its increment", n);
-
-    a_one_carry :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(g_counter[n].carry_r))
-    else $error("yf_regs: counter %0d has two carries pending", n);
-
-    for (genvar j = 0; j < COUNT_PARTS - 1; j++) begin : g_flags
-      a_full_flags_current :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          g_counter[n].carry_r[j] |->
-          g_counter[n].upper_full_r[COUNT_PARTS-1:j+1] == g_counter[n].part_full[COUNT_PARTS-1:j+1])
-      else $error("yf_regs: counter %0d full flag stale above a carry", n);
-    end
-
-    // Only the first part of a row counter can keep a remainder beside its
-    // carry.
-    for (genvar i = (n < FIRST_UNIT_COUNTER) ? 1 : 0; i < COUNT_PARTS - 1; i++) begin : g_part
-      a_carry_part_zero :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          g_counter[n].carry_r[i] |-> g_counter[n].part_r[i] == '0)
-      else $error("yf_regs: counter %0d has a carry pending above a nonzero part", n);
-    end
-  end
 `endif
 
 endmodule

@@ -46,6 +46,7 @@ module yf_top
   // Registers
   // ===========================================================================
   config_t                          config_q;
+  inject_config_t                   inject_config;
   logic                             tx_run;
   logic                             tx_underrun;
   logic                             rx_run;
@@ -86,6 +87,7 @@ module yf_top
       .o_apb_pslverr       (o_apb_pslverr),
       .o_irq               (o_irq),
       .o_config            (config_q),
+      .o_inject            (inject_config),
       .o_tx_run            (tx_run),
       .i_tx_active         (o_line_tx_valid),
       .i_tx_underrun       (tx_underrun),
@@ -152,6 +154,7 @@ module yf_top
       .o_coded_ready  (coded_ready),
       .i_coded        (coded_group),
       .i_coded_first  (coded_first),
+      .i_inject       (inject_config),
       .o_line_tx_valid(o_line_tx_valid),
       .o_line_tx_data (o_line_tx_data),
       .o_line_tx_pilot(o_line_tx_pilot)

@@ -12,6 +12,7 @@ module yf_txfrm
     output logic             o_coded_ready,
     input  brd_coded_group_t i_coded,
     input  logic             i_coded_first,
+    input  inject_config_t   i_inject,
     output logic             o_line_tx_valid,
     output beat_t            o_line_tx_data,
     output symbol_mask_t     o_line_tx_pilot
@@ -252,9 +253,21 @@ module yf_txfrm
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  logic line_valid_nxt;
+  logic  line_valid_nxt;
+  beat_t line_sent;
 
   assign line_valid_nxt = i_run && emit_r;
+
+  yf_txfrm_inject u_inject (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run       (i_run),
+      .i_config    (i_inject),
+      .i_beat      (line_valid_nxt),
+      .i_first_beat(first_beat_r),
+      .i_line      (line_bits),
+      .o_line      (line_sent)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -267,7 +280,7 @@ module yf_txfrm
   end
 
   always_ff @(posedge i_clk) begin
-    o_line_tx_data <= line_valid_nxt ? line_bits : '0;
+    o_line_tx_data <= line_valid_nxt ? line_sent : '0;
   end
 
   // ===========================================================================

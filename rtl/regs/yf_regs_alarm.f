@@ -1,0 +1,1 @@
+yf_regs_alarm.sv

@@ -1,0 +1,1 @@
+yf_txfrm_inject.sv
