@@ -126,7 +126,7 @@ synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  echo "synth: FAILED, stopped after $(SYNTH_TIMEOUT) s ($(SYNTH_DIR)/synth.log)"; exit 1; fi; \
 	if (( status != 0 )) || grep -q '^ERROR' $(SYNTH_DIR)/synth.log; then \
 	  tail -20 $(SYNTH_DIR)/synth.log; \
-	  echo "synth: FAILED ($(SYNTH_DIR)/synth.log)"; exit 1; fi
+	  echo "synth: FAILED with exit status $$status ($(SYNTH_DIR)/synth.log)"; exit 1; fi
 	@grep -E '^Warning' $(SYNTH_DIR)/synth.log || true
 
 	@# Setup and hold at both corners on the netlist, and a timing model of
