@@ -624,7 +624,9 @@ Counter                  Braided                               Staircase
 Every row pair of a lock counts, the flagged history rows ``R0`` to
 ``R0+20`` and a row pair that leaves the decoder after a flush included
 (section 9.4). The row counts of a row pair arrive together, once per row
-pair, and a failed beat counts in the cycle in which the host takes it.
+pair. A failed beat arrives in the cycle after the host takes it, so a beat
+taken in the setup phase of a snapshot is not in that snapshot and is the
+first count after a clear.
 
 Software reads the counters through a snapshot. Writing 1 to
 ``CNT_CTRL.SNAPSHOT`` (bit 0) copies every counter into its snapshot

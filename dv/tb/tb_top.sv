@@ -433,11 +433,18 @@ module tb_top;
         '{"CTRL", REG_CTRL, 32'h0, 32'h0000_1331},
         '{"STATUS", REG_STATUS, 32'h0, 32'h0},
         '{"INT_STATUS", REG_INT_STATUS, 32'h0, 32'h0},
-        '{"INT_ENABLE", REG_INT_ENABLE, 32'h0, 32'h0000_001F},
+        '{"INT_ENABLE", REG_INT_ENABLE, 32'h0, 32'h0000_007F},
         '{"ALIGN", REG_ALIGN, 32'h000C_0302, 32'h007F_0F0F},
         '{"PILOT_CHECK", REG_PILOT_CHECK, 32'h0080_0010, 32'h0FFF_00FF},
         '{"LOS_TIMEOUT", REG_LOS_TIMEOUT, 32'h0000_0100, 32'h0000_FFFF},
         '{"EXT_SCALE", REG_EXT_SCALE, 32'h000C_0A08, 32'h001F_1F1F},
+        '{"INJECT_CTRL", REG_INJECT_CTRL, 32'h0, 32'h0000_0001},
+        '{"INJECT_RATE", REG_INJECT_RATE, 32'h130B_4240, 32'h1FFF_FFFF},
+        '{"INJECT_SEED", REG_INJECT_SEED, 32'h0000_0001, 32'hFFFF_FFFF},
+        '{"ALARM_INTERVAL", REG_ALARM_INTERVAL, 32'h0008_C618, 32'h00FF_FFFF},
+        '{"SD_SET", REG_SD_SET, 32'h0000_1700, 32'hFFFF_FFFF},
+        '{"SD_CLEAR", REG_SD_CLEAR, 32'h0000_024D, 32'hFFFF_FFFF},
+        '{"SF_SET", REG_SF_SET, 32'h0000_01E3, 32'h00FF_FFFF},
         '{"CNT_CTRL", REG_CNT_CTRL, 32'h0, 32'h0},
         '{"CNT_CORRECTED_ONES_LO", REG_CNT_BASE + 12'h000, 32'h0, 32'h0},
         '{"CNT_CORRECTED_ONES_HI", REG_CNT_BASE + 12'h004, 32'h0, 32'h0},
@@ -497,7 +504,7 @@ module tb_top;
     // reset values
     check_all_registers("after reset");
 
-    // RW fields with random data and strobes, TX_ENABLE kept low
+    // RW fields with random data and strobes, TX_ENABLE and RX_ENABLE kept low
     for (int round = 0; round < 40; round++) begin
       foreach (reg_map[i]) begin
         if (reg_map[i].writable == 0) continue;
@@ -505,6 +512,7 @@ module tb_top;
         wdata = $urandom();
         strb  = 4'($urandom());
         if (addr == REG_CTRL) wdata[CTRL_TX_ENABLE] = 1'b0;
+        if (addr == REG_CTRL) wdata[CTRL_RX_ENABLE] = 1'b0;
         u_apb.write(addr, wdata, strb);
         shadow[addr] = (shadow[addr] & ~(strobe_mask(strb) & reg_map[i].writable)) |
             (wdata & strobe_mask(strb) & reg_map[i].writable);
@@ -526,7 +534,7 @@ module tb_top;
         12'h02C,
         12'h034,
         12'h038,
-        12'h05C,
+        12'h04C,
         12'h064,
         12'h07C,
         12'h0C0,
@@ -555,8 +563,10 @@ module tb_top;
     // back to defaults, then continuous counted underruns from a short host burst
     u_apb.write(REG_CTRL, 0);
     u_apb.write(REG_INT_ENABLE, 0);
+    u_apb.write(REG_INJECT_CTRL, 0);
     shadow[REG_CTRL] = 0;
     shadow[REG_INT_ENABLE] = 0;
+    shadow[REG_INJECT_CTRL] = 0;
     u_host.gap_percent = 0;
     u_host.beat_limit = 3;
     u_host.enable = 1'b1;
@@ -616,7 +626,7 @@ module tb_top;
     u_apb.write(REG_INT_ENABLE, 32'hFFFF_FFFF);
     @(posedge clk);
     check(irq === 1'b1, "o_irq low in the cycle after INT_ENABLE was set");
-    reg_expect("INT_ENABLE only keeps implemented causes", REG_INT_ENABLE, 32'h0000_001F);
+    reg_expect("INT_ENABLE only keeps implemented causes", REG_INT_ENABLE, 32'h0000_007F);
     u_apb.write(REG_INT_STATUS, INT_UNDERRUN, 4'hE);
     @(posedge clk);
     check(irq === 1'b1, "W1C with byte 0 not strobed cleared the cause");
@@ -630,6 +640,22 @@ module tb_top;
     read_underruns(1'b1, value);
     read_underruns(1'b0, value);
     check(value == 0, "CNT_TX_UNDERRUNS not zero after a clear with TX stopped");
+
+    // hardware reset with a write to an alarm threshold in the first cycle after it
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    base = cycle + 1;
+    u_apb.write(REG_SD_SET, 32'h0001_2345);
+    check(u_apb.access_cycle == base + 1, $sformatf(
+          "APB access phase ended in cycle %0d, expected %0d after a setup phase in the first cycle after reset",
+          u_apb.access_cycle,
+          base + 1
+          ));
+    foreach (reg_map[i]) shadow[reg_map[i].addr] = reg_map[i].reset;
+    shadow[REG_SD_SET] = 32'h0001_2345;
+    check_all_registers("after i_rst_n");
   endtask
 
 
@@ -788,8 +814,48 @@ module tb_top;
     $fdisplay(results, "int_clear %0d", u_apb.access_cycle);
   endtask
 
+  // The host is held off until the outage, so the output FIFO holds the
+  // flagged first beats of the lock there. One of them is taken in the setup
+  // phase of the snapshot with clear, and its failed beat count reaches the
+  // counters in the cycle of the snapshot.
+  //
+  // Row counts that reach the registers in the 128 cycles after a flush are
+  // counted only to show that the stimulus reaches that case.
+  int unsigned rows_after_flush;
+  int unsigned flush_recent;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rows_after_flush <= 0;
+      flush_recent     <= 0;
+    end else begin
+      if (u_dut.row_valid && flush_recent != 0) rows_after_flush <= rows_after_flush + 1;
+      flush_recent <= u_dut.rx_flush ? 128 : flush_recent > 0 ? flush_recent - 1 : 0;
+    end
+  end
+
+  task automatic take_in_setup_phase();
+    int unsigned ready_percent;
+    ready_percent = u_host_rx.ready_percent;
+    check(rx_tvalid === 1'b1 && rx_tuser === 1'b1 && rx_tready === 1'b0,
+          "no flagged host beat waiting in the outage");
+    u_host_rx.ready_percent = 100;
+    fork
+      begin
+        @(negedge clk);
+        #1 u_host_rx.ready_percent = 0;
+        @(posedge clk);
+        $fdisplay(results, "snapshot_take %0d", cycle);
+        check(rx_tvalid === 1'b1 && rx_tready === 1'b1, "flagged beat not taken in the setup phase");
+      end
+    join_none
+    log_counters("outage", CNT_CLEAR);
+    u_host_rx.ready_percent = ready_percent;
+  endtask
+
   task automatic test_rx_counters();
     int unsigned clear_delay;
+    int unsigned ready_percent;
 
     clear_delay = 420;
     void'($value$plusargs("RX_CLEAR_DELAY=%d", clear_delay));
@@ -803,6 +869,8 @@ module tb_top;
         $fdisplay(results, "irq_rise %0d", cycle);
       end
     join_none
+    ready_percent = u_host_rx.ready_percent;
+    u_host_rx.ready_percent = 0;
     rx_start(CTRL_RX_RUN);
     u_line_rx.enable = 1'b1;
 
@@ -811,7 +879,8 @@ module tb_top;
     check(!u_line_rx.done, "the line ended without an outage");
     wait_cycles(clear_delay);
     log_causes("outage");
-    log_counters("outage", CNT_CLEAR);
+    take_in_setup_phase();
+    u_host_rx.ready_percent = ready_percent;
     clear_causes();
     log_causes("outage_cleared");
 
@@ -824,6 +893,7 @@ module tb_top;
     log_counters("idle", CNT_SNAPSHOT);
     clear_causes();
     log_causes("end_cleared");
+    $fdisplay(results, "rows_after_flush %0d", rows_after_flush);
 
     rx_stop(0);
     wait_rx_idle(100);
@@ -1284,6 +1354,179 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // Error injector and alarm helpers
+  // ===========================================================================
+  // Every injector enable goes to the results file with its segment, the
+  // cycle of its access phase and the settings that the injector takes, and
+  // every alarm poll with the cycle of its STATUS read.
+  localparam logic [31:0] INJECT_RATE_1E2 = (32'd6 << 24) | 32'd68;
+  localparam logic [31:0] INJECT_RATE_1E3 = (32'd10 << 24) | 32'd488;
+  localparam logic [31:0] INJECT_RATE_1E4 = (32'd13 << 24) | 32'd5904;
+  localparam logic [31:0] INT_ALARMS = (32'h1 << INT_SD) | (32'h1 << INT_SF);
+
+  logic [31:0] inject_rate = 32'h130B_4240;
+  logic [31:0] inject_seed = 32'h0000_0001;
+
+  task automatic inject_settings(input logic [31:0] rate, input logic [31:0] seed);
+    u_apb.write(REG_INJECT_RATE, rate);
+    u_apb.write(REG_INJECT_SEED, seed);
+    inject_rate = rate;
+    inject_seed = seed;
+  endtask
+
+  task automatic inject_enable(input bit enable);
+    u_apb.write(REG_INJECT_CTRL, 32'(enable));
+    $fdisplay(results, "inject %0d %0d %0d %0d %0d", segment, u_apb.access_cycle, enable,
+              inject_rate, inject_seed);
+  endtask
+
+  // The interval write goes last, because it starts the first interval.
+  task automatic alarm_setup(input int unsigned interval, input int unsigned sd_set,
+                             input int unsigned sd_clear, input int unsigned sf_set,
+                             output longint start);
+    u_apb.write(REG_SD_SET, sd_set);
+    u_apb.write(REG_SD_CLEAR, sd_clear);
+    u_apb.write(REG_SF_SET, sf_set);
+    u_apb.write(REG_ALARM_INTERVAL, interval);
+    start = u_apb.access_cycle + 1;
+    $fdisplay(results, "alarm_setup %0d %0d %0d %0d %0d", start, interval, sd_set, sd_clear,
+              sf_set);
+  endtask
+
+  // One poll in the middle of interval k, with the alarm causes cleared after it.
+  task automatic alarm_poll(input string label, input longint start, input int unsigned interval,
+                            input int k);
+    logic   [31:0] status;
+    logic   [31:0] causes;
+    longint        at;
+    while (cycle < start + longint'(k) * interval + interval / 2) @(posedge clk);
+    u_apb.read(REG_STATUS, status);
+    at = u_apb.access_cycle;
+    u_apb.read(REG_INT_STATUS, causes);
+    $fdisplay(results, "alarm_poll %s %0d %0d %0d %0d", label, at, status, causes, irq);
+    $display("alarm poll %s in cycle %0d: STATUS 0x%0h, INT_STATUS 0x%0h, o_irq %b", label, at,
+             status, causes, irq);
+    u_apb.write(REG_INT_STATUS, INT_ALARMS);
+  endtask
+
+  // ===========================================================================
+  // inject: error injector at three rates against the model
+  // ===========================================================================
+  task automatic test_inject();
+    logic   [31:0] data;
+    longint        restart_cycle;
+
+    u_host.enable = 1'b1;
+    inject_settings(INJECT_RATE_1E2, 32'h1234_5678);
+    inject_enable(1'b1);
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(1300);
+
+    // new rate, taken at the next enable
+    inject_enable(1'b0);
+    inject_settings(INJECT_RATE_1E3, 32'hCAFE_F00D);
+    inject_enable(1'b1);
+    reg_expect("INJECT_RATE at 1e-3", REG_INJECT_RATE, INJECT_RATE_1E3);
+    wait_line_beats(4000);
+
+    // TX soft reset, a rate taken at the restart, and an access in the first
+    // cycle after it
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, CTRL_TX_SOFT);
+    wait_cycles(20);
+    inject_settings(INJECT_RATE_1E4, 32'h0BAD_5EED);
+    inject_enable(1'b1);
+    tx_start(CTRL_TX_RUN);
+    restart_cycle = u_apb.access_cycle;
+    u_apb.read(REG_INJECT_SEED, data);
+    check(u_apb.access_cycle == restart_cycle + 2,
+          "the access after the TX restart was not in the first cycle after it");
+    check_equal("INJECT_SEED right after the TX restart", data, 32'h0BAD_5EED);
+    reg_expect("INJECT_CTRL while injecting", REG_INJECT_CTRL, 32'h1);
+    wait_line_beats(3200);
+  endtask
+
+  // ===========================================================================
+  // alarm_sd: SD raised and cleared around an injected rate in loopback
+  // ===========================================================================
+  localparam int unsigned SD_INTERVAL = 1200;
+  localparam int unsigned SD_POLLS = 8;
+
+  task automatic test_alarm_sd();
+    longint        start;
+    longint        restart_cycle;
+    logic   [31:0] data;
+
+    rx_test = 1'b1;
+    runs = $fopen("rx_runs.txt", "w");
+    reg_write(REG_INT_ENABLE, INT_ALARMS);
+    inject_settings(INJECT_RATE_1E3, 32'h5D5D_0001);
+    inject_enable(1'b1);
+    u_host.enable = 1'b1;
+    tx_start(CTRL_LOOP);
+    rx_log("start", u_apb.access_cycle + 1);
+    alarm_setup(SD_INTERVAL, 500, 100, 1000, start);
+
+    for (int k = 0; k < SD_POLLS; k++) begin
+      alarm_poll($sformatf("interval%0d", k), start, SD_INTERVAL, k);
+      if (k == 4) inject_enable(1'b0);
+    end
+
+    // RX soft reset clears both alarms without a cause, and an access
+    // follows in the first cycle after it
+    rx_stop(CTRL_LOOP | (32'h1 << CTRL_RX_SOFT_RESET));
+    wait_cycles(20);
+    rx_start(CTRL_LOOP);
+    restart_cycle = u_apb.access_cycle;
+    u_apb.read(REG_STATUS, data);
+    check(u_apb.access_cycle == restart_cycle + 2,
+          "the access after the RX restart was not in the first cycle after it");
+    check(data[STATUS_SD] == 1'b0 && data[STATUS_SF] == 1'b0,
+          $sformatf("STATUS 0x%0h after an RX soft reset still shows an alarm", data));
+    reg_read(REG_INT_STATUS, data);
+    check((data & INT_ALARMS) == 0, $sformatf("INT_STATUS 0x%0h: the stop set an alarm cause", data));
+
+    wait_cycles(200);
+    u_line.stop_allowed <= 1'b1;
+    rx_stop(0);
+    wait_rx_idle(100);
+    $display("host RX: %0d beats, %0d flagged", u_host_rx.received, u_host_rx.flagged);
+    check(u_host_rx.received > 0, "no host RX beat received");
+    $fclose(runs);
+  endtask
+
+  // ===========================================================================
+  // alarm_sf: SF raised across a line outage, held and cleared
+  // ===========================================================================
+  localparam int unsigned SF_INTERVAL = 1000;
+
+  task automatic test_alarm_sf();
+    longint start;
+    int     k;
+
+    rx_test = 1'b1;
+    runs = $fopen("rx_runs.txt", "w");
+    u_line_rx.open_files();
+    reg_write(REG_INT_ENABLE, INT_ALARMS);
+    rx_start(CTRL_RX_RUN);
+    u_line_rx.enable = 1'b1;
+    alarm_setup(SF_INTERVAL, 32'hFFFF_FFFF, 0, 200, start);
+
+    k = 0;
+    while (!u_line_rx.done) begin
+      alarm_poll($sformatf("interval%0d", k), start, SF_INTERVAL, k);
+      k++;
+    end
+    wait_rx_idle(1000);
+    rx_stop(0);
+    wait_rx_idle(100);
+    $display("line RX: %0d beats driven; host RX: %0d beats, %0d flagged", u_line_rx.beats_driven,
+             u_host_rx.received, u_host_rx.flagged);
+    check(u_host_rx.received > 0, "no host RX beat received");
+    $fclose(runs);
+  endtask
+
+  // ===========================================================================
   // Receive port outside the receive tests
   // ===========================================================================
   a_rx_idle :
@@ -1345,6 +1588,9 @@ module tb_top;
       "rx_counters": test_rx_counters();
       "rx_mode_switch": test_rx_mode_switch();
       "reset_domains": test_reset_domains();
+      "inject": test_inject();
+      "alarm_sd": test_alarm_sd();
+      "alarm_sf": test_alarm_sf();
       "stc_frames": test_stc_frames();
       "stc_backpressure": test_stc_backpressure();
       "stc_underrun": test_stc_underrun();

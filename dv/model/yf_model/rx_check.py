@@ -48,6 +48,8 @@ def generate(options):
         noisy = rx.awgn_llrs(flat, options.esn0, rng, metric=options.metric)
         first = options.noisy_from * rx.FRAME_POSITIONS
         llr[first:] = noisy[first:]
+    for frame in options.faw_miss:
+        llr[frame * rx.FRAME_POSITIONS + tx.DATA_POSITIONS[:tx.FAW_W]] = 0
     llr = llr[start:]
     count = len(llr) // rx.BEAT_W
     if options.beats:
@@ -539,6 +541,8 @@ def main():
     gen.add_argument("--esn0", type=float)
     gen.add_argument("--noisy-from", type=int, default=0, help="first TX frame with noise")
     gen.add_argument("--metric", default="exact", choices=["exact", "maxlog"])
+    gen.add_argument("--faw-miss", type=int, nargs="*", default=[],
+                     help="TX frames whose FAW LLRs are zero, so the framer misses them")
     chk = sub.add_parser("check")
     chk.add_argument("--mode", required=True, choices=[
         "clean", "loopback", "awgn", "throughput", "latency", "recovery", "backpressure", "reset",

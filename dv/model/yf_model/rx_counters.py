@@ -20,14 +20,16 @@ INT_RX_LOCK_LOSS = 1 << 2
 INT_RX_LOS = 1 << 3
 INT_FIFO_DROP = 1 << 4
 
+# A failed beat reaches the counter in the cycle after the host takes it
+# (interface section 7.6), so its place against a snapshot is exact.
+FAILED_DELAY = 1
+
 # A snapshot or a cause read splits the events by cycle. The model gives the
 # cycle of the line beat that decides an event, and the design counts it a
 # pipeline delay later, so the split is only decided when no model event lies
-# in the window below. Host transfers are seen at the port and need a small
-# window only.
+# in the window below. Host transfers are seen at the port and need none.
 QUIET_BEFORE = 100
 QUIET_AFTER = 16
-PORT_WINDOW = 8
 
 # The host beat prediction leaves a beat optional when its last row is read
 # in the last frame beat of a lock, in case the flush follows within a few
@@ -49,6 +51,7 @@ class CountingFramer(rx.FramerModel):
     def __init__(self, config):
         super().__init__(config)
         self.frame_starts = []
+        self.kept_misses = []
 
     def _lock(self, position, cycle, beat):
         super()._lock(position, cycle, beat)
@@ -60,6 +63,8 @@ class CountingFramer(rx.FramerModel):
         super()._faw(q, cycle, line_beat)
         if checked and self.locked and len(self.locks) == locks:
             self.frame_starts.append(cycle)
+            if self.misses:
+                self.kept_misses.append(cycle)
 
 
 # =============================================================================
@@ -161,13 +166,13 @@ class Events:
         rows = sorted({tuple(int(v) for v in certain + sum(pick, np.zeros(3, dtype=np.int64)))
                        for pick in itertools.product(*choices)})
 
-        def span(items):
-            low = sum(1 for cycle, sure in items if sure and inside(cycle))
-            high = sum(1 for cycle, _ in items if inside(cycle))
+        def span(items, delay=0):
+            low = sum(1 for cycle, sure in items if sure and inside(cycle + delay))
+            high = sum(1 for cycle, _ in items if inside(cycle + delay))
             return list(range(low, high + 1))
 
         return dict(rows=rows,
-                    failed=span(self.failed),
+                    failed=span(self.failed, FAILED_DELAY),
                     frames=[sum(1 for c in self.frames if inside(c))],
                     losses=[sum(1 for c in self.losses if inside(c))],
                     drops=span(self.drops),
@@ -204,7 +209,6 @@ class Events:
         test("loss of lock", self.losses, QUIET_BEFORE, QUIET_AFTER)
         test("lock", self.locks, QUIET_BEFORE, QUIET_AFTER)
         test("FIFO drop", [c for c, _ in self.drops], QUIET_BEFORE, QUIET_AFTER)
-        test("flagged host transfer", [c for c, _ in self.failed], PORT_WINDOW, QUIET_AFTER)
         return close
 
 
@@ -296,11 +300,42 @@ def check(report, model, expected, out_cycle, out_user, out_data, path="tb_resul
                      "o_irq %d with INT_STATUS 0x%02x and every cause enabled" % (
                          read["irq"], read["status"]))
 
+    check_directed(report, model, events, snapshots, path)
+
     totals = events.counts(0, 1 << 62)
     moved = [COUNTER_NAMES[n] for n, value in enumerate(
         list(totals["rows"][0]) + [totals["failed"][0], totals["frames"][0],
                                    totals["losses"][0], totals["drops"][0]]) if value == 0]
     report.check(not moved, "the stimulus leaves %s at zero in the model" % ", ".join(moved))
+
+
+def check_directed(report, model, events, snapshots, path):
+    """The stimulus reaches a kept FAW miss, a loss of lock with the line
+    running, and a failed beat counted in the cycle of a snapshot."""
+    takes, rows_after_flush = [], None
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words and words[0] == "snapshot_take":
+                takes.append(int(words[1]))
+            elif words and words[0] == "rows_after_flush":
+                rows_after_flush = int(words[1])
+    faw_losses = [e.cycle for e in model.events if e.kind == "loss" and e.cause == "faw"]
+    print("directed cases: FAW misses that keep the lock in cycles %s, losses by FAW misses in "
+          "cycles %s, %s row counts in the 128 cycles after a flush, beats taken in the setup "
+          "phase of a snapshot in cycles %s" % (model.kept_misses, faw_losses, rows_after_flush,
+                                                takes))
+    report.check(bool(model.kept_misses), "no FAW miss that keeps the lock in the model")
+    report.check(bool(faw_losses), "no loss of lock by FAW misses in the model")
+    report.check(rows_after_flush is not None and rows_after_flush > 0,
+                 "no row count reached the registers in the 128 cycles after a flush")
+    report.check(bool(takes), "the testbench logged no beat taken in the setup phase of a snapshot")
+    for take in takes:
+        snapshot = [s for s in snapshots if s["cycle"] == take + 1]
+        flagged = [cycle for cycle, sure in events.failed if cycle == take and sure]
+        report.check(bool(snapshot) and bool(flagged),
+                     "the beat taken in cycle %d is not a certain failed beat in the setup "
+                     "phase of a logged snapshot" % take)
 
 
 def short(values):

@@ -9,7 +9,10 @@ module tb_yf_regs;
   localparam int unsigned ROW_SPACING = 4;
   localparam int unsigned PART_W = COUNTER_W / 4;
   localparam int unsigned RX_CAUSES = 4;
-  localparam logic [INT_CAUSES-1:0] CAUSES_BUILT = 7'b001_1111;
+  localparam logic [INT_CAUSES-1:0] CAUSES_BUILT = 7'b111_1111;
+  // The alarm causes follow the interval decisions, which the top-level
+  // tests compare with the model, so their W1C races are not counted here.
+  localparam logic [INT_CAUSES-1:0] CAUSES_COVERED = 7'b001_1111;
   localparam logic [31:0] CTRL_FIELDS = 32'h0000_1331;
   localparam logic [31:0] SNAPSHOT = 32'h1;
   localparam logic [31:0] SNAPSHOT_CLEAR = 32'h3;
@@ -39,6 +42,7 @@ module tb_yf_regs;
   logic                       pslverr;
   logic                       irq;
   config_t                    config_q;
+  inject_config_t             inject_q;
   logic                       tx_run;
   logic                       rx_run;
 
@@ -71,6 +75,7 @@ module tb_yf_regs;
       .o_apb_pslverr       (pslverr),
       .o_irq               (irq),
       .o_config            (config_q),
+      .o_inject            (inject_q),
       .o_tx_run            (tx_run),
       .i_tx_active         (tx_active),
       .i_tx_underrun       (tx_underrun),
@@ -202,7 +207,9 @@ module tb_yf_regs;
   function automatic bit mapped(input logic [APB_ADDR_W-1:0] addr);
     if (counter_address(addr)) return 1'b1;
     return addr inside {REG_ID, REG_VERSION, REG_CTRL, REG_STATUS, REG_INT_STATUS,
-        REG_INT_ENABLE, REG_ALIGN, REG_PILOT_CHECK, REG_LOS_TIMEOUT, REG_EXT_SCALE, REG_CNT_CTRL};
+        REG_INT_ENABLE, REG_ALIGN, REG_PILOT_CHECK, REG_LOS_TIMEOUT, REG_EXT_SCALE, REG_CNT_CTRL,
+        REG_INJECT_CTRL, REG_INJECT_RATE, REG_INJECT_SEED, REG_ALARM_INTERVAL, REG_SD_SET,
+        REG_SD_CLEAR, REG_SF_SET};
   endfunction
 
   // Only the registers this test writes have an expected value. The others
@@ -223,6 +230,8 @@ module tb_yf_regs;
         word[STATUS_TX_ACTIVE] = tx_active;
         word[STATUS_TX_MODE]   = model_tx_mode;
         word[4]                = rx_locked;
+        word[STATUS_SD]        = u_dut.alarm_sd;
+        word[STATUS_SF]        = u_dut.alarm_sf;
       end
       REG_INT_STATUS: word = 32'(model_status);
       REG_INT_ENABLE: word = 32'(model_enable);
@@ -351,6 +360,8 @@ module tb_yf_regs;
       events[INT_RX_LOCK_LOSS] = lock_loss_event;
       events[INT_RX_LOS]       = los_event;
       events[INT_FIFO_DROP]    = drop_event;
+      events[INT_SD]           = u_dut.alarm_sd_event;
+      events[INT_SF]           = u_dut.alarm_sf_event;
       for (int c = 0; c < INT_CAUSES; c++) begin
         if (clear[c] && events[c] && CAUSES_BUILT[c]) w1c_with_event[c]++;
         if (clear[c] && !events[c] && model_status[c]) cause_cleared[c]++;
@@ -589,7 +600,7 @@ module tb_yf_regs;
       if (high_word != 0 && n < int'(CNT_UNCORRECTABLE) && high_word_reads[n] == 0) covered = 1'b0;
     end
     for (int c = 0; c < INT_CAUSES; c++) begin
-      if (!CAUSES_BUILT[c]) continue;
+      if (!CAUSES_COVERED[c]) continue;
       $display("cause %0d: W1C with an event %0d times, cleared %0d times", c, w1c_with_event[c],
                cause_cleared[c]);
       if (w1c_with_event[c] == 0 || cause_cleared[c] == 0) covered = 1'b0;
