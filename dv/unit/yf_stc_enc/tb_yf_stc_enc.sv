@@ -172,10 +172,12 @@ module tb_yf_stc_enc;
     burst = 1'b0;
 
     // A cut holds the output from its last row pair on, so the last words
-    // are still inside the encoder when it stops.
+    // are still inside the encoder when it stops. The stop comes after the
+    // spare register has filled, and the reset while words are still in
+    // the stages before it.
     if (ending != "drain") begin
       stall = 1'b1;
-      repeat ($urandom_range(0, 3)) @(posedge clk);
+      repeat (ending == "cut" ? $urandom_range(8, 12) : $urandom_range(0, 3)) @(posedge clk);
       if (ending == "reset") begin
         rst_n <= 1'b0;
         stop_encoder(2 + $urandom_range(0, 3));
