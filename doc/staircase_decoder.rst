@@ -206,7 +206,49 @@ Port             Dir    Width              Description
 ``o_fail``       out    ``W``              no test pattern gave a codeword
 ===============  =====  =================  ================================
 
-4. Area and timing
+4. Verification
+===============
+
+The unit tests ``bch_hd_stc`` and ``bch_hd_stc_stalls`` (``make test``)
+compare ``yf_bch_hd_stc`` with vectors of the reference model, which is
+cross-checked with galois. ``ham_sd`` and ``ham_sd_stalls`` compare
+``yf_ham_sd`` with the model of section 3.1.
+
+``make formal`` proves on a shortened (14,2) instance over GF(2^4) with
+x^4+x+1 (``formal/bch_t3_gf16``) that every pattern of up to three errors on
+any codeword is corrected with the right mask and count, and that every
+pattern of four errors is flagged and leaves the word unchanged. GF(2^4) has
+cube roots of unity like GF(2^10), so the ``A = 0`` path is taken, and
+``alpha^14`` is the one locator outside the word, as ``alpha^1022`` is for
+the staircase component. The proof is bounded at depth 10, which covers the
+reset cycle and the latency of seven cycles with constant inputs, and holds
+``i_enable`` high. Stalls are covered by simulation only.
+
+5. Area and timing
 ==================
 
-Neither engine has been synthesized yet.
+Each engine was synthesized alone with the unit constraints, its list
+reading ``rtl/pkg/yf_pkg.f`` and ``rtl/common/yf_common.f`` ahead of its own
+list. The results at the slow corner are given in the following table, with
+the figures of ``syn/README.rst`` section 4. Slacks are in ps and area in
+um2.
+
+=================  ======  =======  ========  ==========  =====  =======  =========  ========
+Unit               WNS     TNS      Estimate  OpenSTA SS  Hold   Cells    Registers  Area
+=================  ======  =======  ========  ==========  =====  =======  =========  ========
+``yf_bch_hd_stc``  -159.8  -3,410   +4        +262.8      +2.3   35,778   7,415      4,939.1
+``yf_ham_sd``      -250.1  -62,254  +5        +323.7      +1.4   297,928  30,456     31,539.8
+=================  ======  =======  ========  ==========  =====  =======  =========  ========
+
+Both rows were measured by ``make synth-one SYNTH_TOP=<unit>
+SYNTH_FILES=<list>``. Both meet 1739 ps by the estimate and by OpenSTA. The
+negative WNS of the unbuffered netlist lies in ``yf_bch_hd_stc`` on nets of
+30 to 80 loads, from the multiplier into the table of ``Z^3 + Z + c`` and
+from ``D`` into its tables. In ``yf_ham_sd`` it lies on a path of 26 cells,
+the last rank of the least reliable positions followed by the column lookup
+and the pattern syndromes, and on the smallest-metric tree. Neither engine has
+been through layout.
+
+In ``yf_bch_hd_stc``, 7,154 of the registers are the word delay of seven
+stages. The 16 word decoders of the staircase window therefore take about
+79,000 um2, of which the word delays are about 33,000 um2.

@@ -1,0 +1,26 @@
+# Shortened (14,2) t=3 word decoder over GF(2^4): every error of weight up
+# to three is corrected and every error of weight four is flagged, for every
+# codeword. GF(2^4) has cube roots of unity like GF(2^10), so the locator
+# path for A = 0 is taken, and alpha^14 is the one locator outside the word,
+# as alpha^1022 is for the staircase component.
+# Bounded proof of depth 10: one reset cycle, the decoder latency of seven
+# cycles and two more cycles. The inputs are constant, so the first output at
+# cycle 8 already covers every codeword and error.
+
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -U SYNTHESIS -D FORMAL --top bch_t3_gf16 yf_gf_pkg.sv yf_gf_mul.sv yf_bch_hd_t3.sv yf_bch_hd_stc.sv bch_t3_gf16.sv
+prep -top bch_t3_gf16
+
+[files]
+../../rtl/dec/yf_gf_pkg.sv
+../../rtl/dec/yf_gf_mul.sv
+../../rtl/dec/yf_bch_hd_t3.sv
+../../rtl/dec/yf_bch_hd_stc.sv
+bch_t3_gf16.sv
