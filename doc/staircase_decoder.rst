@@ -81,9 +81,9 @@ With ``D = S1^3 + S3`` and ``A = S1^5 + S5``, the direct solution for three
 errors shifted by ``Y = X + S1`` becomes ``Y^3 + (A/D) Y + D = 0``. ``D = 0``
 leaves at most one error, ``X = S1``, which fits only when ``A = 0``. For
 ``D != 0`` the cubic must have three distinct roots. A root ``X = 0`` marks a
-locator of degree two and is dropped. The roots come from constant tables
-rather than from an evaluation at every bit position, which would cost
-about ten times the area.
+locator of degree two and is dropped. The roots come from constant tables,
+because an evaluation of the locator at all 1022 bit positions with
+constant multipliers needs a network of 30-input XORs at every position.
 
 * ``A != 0``: ``Y = lambda Z`` with ``lambda = sqrt(A/D)`` gives
   ``Z^3 + Z + c = 0``, ``c = D^(5/2) A^(-3/2)``. A 1024-entry table gives two

@@ -92,8 +92,8 @@ module yf_bch_hd_t3 #(
     return flags;
   endfunction
 
-  // Roots of z^3 + z + c, indexed by c. Entry count is kept only for c with
-  // exactly three roots, whose sum is zero, so two of them are stored.
+  // Roots of z^3 + z + c, indexed by c. Only a c with three roots is marked,
+  // and their sum is zero, so two of them are stored.
   typedef struct packed {
     logic         three;
     logic [M-1:0] first;
@@ -128,7 +128,7 @@ module yf_bch_hd_t3 #(
     return roots;
   endfunction
 
-  // Position flags of a locator: inside bits 0 to N-1, and bit k even.
+  // locator inside bits 0 to N-1, and locator of an even bit k
   function automatic flag_table_t inside_table();
     flag_table_t flags = '0;
     for (int unsigned e = 0; e < N; e++) begin
