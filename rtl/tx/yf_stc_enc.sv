@@ -348,9 +348,6 @@ module yf_stc_enc
     end else if (produce) begin
       spare_valid_nxt = 1'b1;
     end
-    if (!i_run) begin
-      spare_valid_nxt = 1'b0;
-    end
   end
 
   always_ff @(posedge i_clk) begin
