@@ -85,9 +85,9 @@ While ``i_run`` is low, every valid and the slot schedule are cleared,
 ``o_info_ready`` is low and ``o_coded_valid`` falls in the next cycle. The
 first row pair transferred after ``i_run`` rises is row pair 0 of block 0
 and of frame 0, and the code then runs on without a break. ``o_info_ready``
-depends on ``i_run`` and registers only, ``o_coded_valid`` on registers only, and ``o_coded`` and
-``o_coded_first`` hold while ``o_coded_valid`` is high and
-``i_coded_ready`` is low.
+depends on ``i_run`` and registers only, and ``o_coded_valid`` on registers
+only. ``o_coded`` and ``o_coded_first`` hold while ``o_coded_valid`` is high
+and ``i_coded_ready`` is low.
 
 Every cycle in which the pipeline moves offers one slot. A slot takes a row
 pair, and is then counted as one word, or it empties the gearbox without a
@@ -116,3 +116,33 @@ cycle ``t+4``. While the output is held, the next word waits in the spare
 register and the pipeline stops one cycle later. The unit therefore emits a
 word in every cycle in which the output is taken and a row pair is offered
 in every row pair slot.
+
+5. Transmit path
+================
+
+``yf_ingress`` splits every host beat into two lanes of even and odd bits in
+both modes. A staircase row pair takes 478 bits of each lane, and its bit
+``j`` is bit ``floor(j/2)`` of lane ``j mod 2``, so the pair holds 956
+consecutive scrambled information bits. The gearbox moves in steps of two
+bits and forms one braided group or one row pair whenever its output
+register is free. A staircase frame is 2048 row pairs from 1912 host beats.
+
+``yf_txfrm`` keeps the coded words in the same ring of four slots as the
+braided groups. A staircase word is written into the two lanes in
+alternating units of 16 bits, so every beat reads 31 units of each lane,
+and the first beat of a frame reads 27 units after the FAW. A frame is 2197
+words in 2268 beats.
+
+The transmit section of ``yf_top`` takes ``CTRL.MODE`` in the first cycle of
+a run, as ``STATUS.TX_MODE`` does. Only the encoder of that mode runs, and
+its coded stream goes to the framer.
+
+6. Verification
+===============
+
+The unit tests ``stc_enc`` and ``stc_enc_stall`` (``make test``) compare
+every coded word with the staircase model of ``dv/model``, with gaps on both
+streams and stops inside a run. The top-level tests ``stc_frames``,
+``stc_backpressure``, ``stc_underrun``, ``stc_reset_rst_n``,
+``stc_reset_soft`` and ``tx_mode_change`` check the line of the staircase
+mode and a change of mode between two starts against the transmit model.

@@ -3,6 +3,7 @@
 -F regs/yf_regs.f
 -F tx/yf_ingress.f
 -F tx/yf_brd_enc.f
+-F tx/yf_stc_enc.f
 -F tx/yf_txfrm.f
 -F rx/yf_rxfrm.f
 -F dec/yf_bch_hd.f

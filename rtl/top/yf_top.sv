@@ -108,20 +108,52 @@ module yf_top
   // ===========================================================================
   // Transmit direction
   // ===========================================================================
-  logic             info_valid;
-  logic             info_ready;
-  brd_info_group_t  info_group;
-  logic             info_first;
+  logic                                tx_run_r;
+  mode_e                               tx_mode_r;
+  mode_e                               tx_mode;
+  logic                                brd_run;
+  logic                                stc_run;
 
-  logic             coded_valid;
-  logic             coded_ready;
-  brd_coded_group_t coded_group;
-  logic             coded_first;
+  logic                                info_valid;
+  logic                                info_ready;
+  brd_info_group_t                     info_group;
+  logic                                info_first;
+  logic             [2*STC_INFO_W-1:0] info_pair;
+  logic                                brd_info_ready;
+  logic                                stc_info_ready;
+
+  logic                                coded_valid;
+  logic                                coded_ready;
+  brd_coded_group_t                    coded_group;
+  logic                                coded_first;
+  logic                                brd_coded_valid;
+  brd_coded_group_t                    brd_coded;
+  logic                                brd_coded_first;
+  logic                                stc_coded_valid;
+  logic             [      BEAT_W-1:0] stc_coded;
+  logic                                stc_coded_first;
+
+  // The mode is taken in the first cycle of a run, as STATUS.TX_MODE takes it.
+  assign tx_mode = (tx_run && !tx_run_r) ? config_q.mode : tx_mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_run_r  <= 1'b0;
+      tx_mode_r <= MODE_BRAIDED;
+    end else begin
+      tx_run_r  <= tx_run;
+      tx_mode_r <= tx_mode;
+    end
+  end
+
+  assign brd_run = tx_run && (tx_mode == MODE_BRAIDED);
+  assign stc_run = tx_run && (tx_mode == MODE_STAIRCASE);
 
   yf_ingress u_ingress (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_run        (tx_run),
+      .i_mode       (tx_mode),
       .i_tx_tvalid  (i_tx_tvalid),
       .o_tx_tready  (o_tx_tready),
       .i_tx_tdata   (i_tx_tdata),
@@ -129,27 +161,48 @@ module yf_top
       .i_group_ready(info_ready),
       .o_group_info (info_group),
       .o_group_first(info_first),
+      .o_pair_info  (info_pair),
       .o_underrun   (tx_underrun)
   );
 
   yf_brd_enc u_brd_enc (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_run        (tx_run),
+      .i_run        (brd_run),
       .i_info_valid (info_valid),
-      .o_info_ready (info_ready),
+      .o_info_ready (brd_info_ready),
       .i_info       (info_group),
       .i_info_first (info_first),
-      .o_coded_valid(coded_valid),
+      .o_coded_valid(brd_coded_valid),
       .i_coded_ready(coded_ready),
-      .o_coded      (coded_group),
-      .o_coded_first(coded_first)
+      .o_coded      (brd_coded),
+      .o_coded_first(brd_coded_first)
   );
+
+  yf_stc_enc u_stc_enc (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (stc_run),
+      .i_info_valid (info_valid),
+      .o_info_ready (stc_info_ready),
+      .i_info       (info_pair),
+      .o_coded_valid(stc_coded_valid),
+      .i_coded_ready(coded_ready),
+      .o_coded      (stc_coded),
+      .o_coded_first(stc_coded_first)
+  );
+
+  // Only the encoder of the mode runs, so the other one offers nothing.
+  assign info_ready  = brd_info_ready || stc_info_ready;
+  assign coded_valid = brd_coded_valid || stc_coded_valid;
+  assign coded_group = (tx_mode == MODE_STAIRCASE) ? brd_coded_group_t'(stc_coded) : brd_coded;
+  assign coded_first = (tx_mode == MODE_STAIRCASE) ? stc_coded_first : brd_coded_first;
 
   yf_txfrm u_txfrm (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_run          (tx_run),
+      .i_mode         (tx_mode),
       .i_coded_valid  (coded_valid),
       .o_coded_ready  (coded_ready),
       .i_coded        (coded_group),

@@ -4,18 +4,22 @@
 
 module yf_ingress
   import yf_pkg::*;
-(
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  logic            i_run,
-    input  logic            i_tx_tvalid,
-    output logic            o_tx_tready,
-    input  beat_t           i_tx_tdata,
-    output logic            o_group_valid,
-    input  logic            i_group_ready,
-    output brd_info_group_t o_group_info,
-    output logic            o_group_first,
-    output logic            o_underrun
+#(
+    localparam int unsigned PAIR_W = 2 * STC_INFO_W  // 956
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_run,
+    input  mode_e                        i_mode,
+    input  logic                         i_tx_tvalid,
+    output logic                         o_tx_tready,
+    input  beat_t                        i_tx_tdata,
+    output logic                         o_group_valid,
+    input  logic                         i_group_ready,
+    output brd_info_group_t              o_group_info,
+    output logic                         o_group_first,
+    output logic            [PAIR_W-1:0] o_pair_info,
+    output logic                         o_underrun
 );
 
   // ===========================================================================
@@ -29,26 +33,36 @@ module yf_ingress
   localparam int unsigned START_CYCLES = 2;
   localparam int unsigned START_W = $clog2(START_CYCLES + 1);
 
+  // Both modes split a beat into two lanes of even and odd bits. A braided
+  // group takes 444 bits of each lane and a staircase row pair 478, which
+  // interleave back into the 956 bits of the pair.
   localparam int unsigned LANE_BEAT_W = BEAT_W / BRD_LANES;  // 512
-  localparam int unsigned STEP_W = 4;  // greatest common divisor of 444 and 512
-  localparam int unsigned GROUP_STEPS = BRD_GROUP_INFO_W / STEP_W;  // 111
-  localparam int unsigned BEAT_STEPS = LANE_BEAT_W / STEP_W;  // 128
-  localparam int unsigned FILL_W = $clog2(BEAT_STEPS);  // fill 0 .. 127 steps
-  localparam int unsigned KEEP_STEPS = GROUP_STEPS - 1;  // 110
-  localparam int unsigned LEFTOVER_W = (BEAT_STEPS - 1) * STEP_W;  // 508
-  localparam int unsigned MERGE_W = KEEP_STEPS * STEP_W + LANE_BEAT_W;  // 952
-  localparam int unsigned SHIFT_STAGES = $clog2(GROUP_STEPS);  // 7
+  localparam int unsigned STEP_W = 2;  // greatest common divisor of 444, 478 and 512
+  localparam int unsigned BRD_GROUP_STEPS = BRD_GROUP_INFO_W / STEP_W;  // 222
+  localparam int unsigned STC_GROUP_W = STC_INFO_W;  // 478
+  localparam int unsigned STC_GROUP_STEPS = STC_GROUP_W / STEP_W;  // 239
+  localparam int unsigned BEAT_STEPS = LANE_BEAT_W / STEP_W;  // 256
+  localparam int unsigned FILL_W = $clog2(BEAT_STEPS);  // fill 0 .. 255 steps
+  localparam int unsigned KEEP_STEPS = STC_GROUP_STEPS - 1;  // 238
+  localparam int unsigned LEFTOVER_W = (BEAT_STEPS - 1) * STEP_W;  // 510
+  localparam int unsigned MERGE_W = KEEP_STEPS * STEP_W + LANE_BEAT_W;  // 988
+  localparam int unsigned SHIFT_STAGES = $clog2(STC_GROUP_STEPS);  // 8
 
-  localparam int unsigned BEAT_INDEX_W = $clog2(BRD_FRAME_HOST_BEATS);
-  localparam int unsigned GROUP_INDEX_W = $clog2(BRD_GROUPS_PER_FRAME);
-  localparam logic [BEAT_INDEX_W-1:0] LAST_BEAT = BEAT_INDEX_W'(BRD_FRAME_HOST_BEATS - 1);
-  localparam logic [GROUP_INDEX_W-1:0] LAST_GROUP = GROUP_INDEX_W'(BRD_GROUPS_PER_FRAME - 1);
+  localparam int unsigned STC_FRAME_PAIRS = STC_BLOCKS_PER_FRAME * STC_ROWS / 2;  // 2048
+  localparam int unsigned BEAT_INDEX_W = $clog2(STC_FRAME_HOST_BEATS);
+  localparam int unsigned GROUP_INDEX_W = $clog2(STC_FRAME_PAIRS);
+  localparam logic [BEAT_INDEX_W-1:0] BRD_LAST_BEAT = BEAT_INDEX_W'(BRD_FRAME_HOST_BEATS - 1);
+  localparam logic [BEAT_INDEX_W-1:0] STC_LAST_BEAT = BEAT_INDEX_W'(STC_FRAME_HOST_BEATS - 1);
+  localparam logic [GROUP_INDEX_W-1:0] BRD_LAST_GROUP = GROUP_INDEX_W'(BRD_GROUPS_PER_FRAME - 1);
+  localparam logic [GROUP_INDEX_W-1:0] STC_LAST_GROUP = GROUP_INDEX_W'(STC_FRAME_PAIRS - 1);
 
   localparam int unsigned EMPTY_COPIES = 8;
   localparam int unsigned EMPTY_SPAN = BEAT_W / EMPTY_COPIES;
 
-  localparam logic [FILL_W-1:0] FILL_GROUP = FILL_W'(GROUP_STEPS);
-  localparam logic [FILL_W-1:0] FILL_GAIN = FILL_W'(BEAT_STEPS - GROUP_STEPS);
+  localparam logic [FILL_W-1:0] BRD_FILL_GROUP = FILL_W'(BRD_GROUP_STEPS);
+  localparam logic [FILL_W-1:0] BRD_FILL_GAIN = FILL_W'(BEAT_STEPS - BRD_GROUP_STEPS);
+  localparam logic [FILL_W-1:0] STC_FILL_GROUP = FILL_W'(STC_GROUP_STEPS);
+  localparam logic [FILL_W-1:0] STC_FILL_GAIN = FILL_W'(BEAT_STEPS - STC_GROUP_STEPS);
 
   // ===========================================================================
   // Scrambler tables
@@ -182,8 +196,10 @@ module yf_ingress
   logic  [BEAT_INDEX_W-1:0] index_step1;
   logic  [BEAT_INDEX_W-1:0] index_step2;
   logic                     restart_r;
+  logic  [BEAT_INDEX_W-1:0] last_beat;
 
   assign advance = 2'(push) + 2'(zero_key);
+  assign last_beat = (i_mode == MODE_STAIRCASE) ? STC_LAST_BEAT : BRD_LAST_BEAT;
 
   assign key_ahead[0] = scrambler_key(state_r[0]);
   assign key_ahead[1] = scrambler_key(state_r[1]);
@@ -198,12 +214,12 @@ module yf_ingress
     index_step1 = state_index_r + 1'b1;
     index_step2 = {state_index_r[BEAT_INDEX_W-1:1] + 1'b1, state_index_r[0]};
 
-    if (state_index_r == LAST_BEAT) begin
+    if (state_index_r == last_beat) begin
       state_step1 = SCRAMBLER_SEED;
       state_step2 = STATE_BEAT1;
       index_step1 = '0;
       index_step2 = BEAT_INDEX_W'(1);
-    end else if (state_index_r == LAST_BEAT - 1'b1) begin
+    end else if (state_index_r == last_beat - 1'b1) begin
       state_step2 = SCRAMBLER_SEED;
       index_step2 = '0;
     end
@@ -269,9 +285,13 @@ module yf_ingress
   // Beat selection
   // ===========================================================================
   // A group is formed whenever the output register is free. It takes a beat
-  // when fewer than 444 bits are left, and a zero beat when none is waiting.
+  // when a lane holds fewer bits than a group (444 braided, 478 staircase),
+  // and a zero beat when none is waiting.
   logic                                      group_valid_r;
   logic                                      form;
+  logic                                      staircase;
+  logic  [      FILL_W-1:0]                  fill_group;
+  logic  [      FILL_W-1:0]                  fill_gain;
   logic                                      need_beat;
   logic                                      take;
   logic  [      FILL_W-1:0]                  fill_r;
@@ -279,16 +299,20 @@ module yf_ingress
   beat_t                                     taken_beat;
   logic  [   BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_beat;
 
-  assign form      = running && (!group_valid_r || i_group_ready);
-  assign need_beat = (fill_r < FILL_GROUP);
-  assign take      = form && need_beat;
-  assign zero_take = take && buffer_empty;
+  assign staircase  = (i_mode == MODE_STAIRCASE);
+  assign fill_group = staircase ? STC_FILL_GROUP : BRD_FILL_GROUP;
+  assign fill_gain  = staircase ? STC_FILL_GAIN : BRD_FILL_GAIN;
+
+  assign form       = running && (!group_valid_r || i_group_ready);
+  assign need_beat  = (fill_r < fill_group);
+  assign take       = form && need_beat;
+  assign zero_take  = take && buffer_empty;
 
   // The wide key choices leave the run input out. A position taken while
   // stopped does no harm, because the buffer is cleared and the keys are
   // reloaded before the next transfer.
-  assign zero_key  = started && (!group_valid_r || i_group_ready) && need_beat && buffer_empty;
-  assign pop       = take && !buffer_empty;
+  assign zero_key   = started && (!group_valid_r || i_group_ready) && need_beat && buffer_empty;
+  assign pop        = take && !buffer_empty;
 
   // A scrambled zero beat is its key. The choice is made with copies of the
   // empty flag, each for one span of the beat, to keep the load of the flag
@@ -319,15 +343,15 @@ module yf_ingress
   // ===========================================================================
   // Gearbox
   // ===========================================================================
-  logic            [  BRD_LANES-1:0][   MERGE_W-1:0] shifted;
-  logic            [GROUP_STEPS-1:0]                 use_beat_step;
-  logic            [  BRD_LANES-1:0][LEFTOVER_W-1:0] leftover_r;
-  logic            [  BRD_LANES-1:0][LEFTOVER_W-1:0] leftover_nxt;
-  brd_info_group_t                                   group_info_r;
-  brd_info_group_t                                   group_info_nxt;
-  logic            [     FILL_W-1:0]                 fill_nxt;
+  logic [      BRD_LANES-1:0][    MERGE_W-1:0] shifted;
+  logic [STC_GROUP_STEPS-1:0]                  use_beat_step;
+  logic [      BRD_LANES-1:0][ LEFTOVER_W-1:0] leftover_r;
+  logic [      BRD_LANES-1:0][ LEFTOVER_W-1:0] leftover_nxt;
+  logic [      BRD_LANES-1:0][STC_GROUP_W-1:0] group_r;
+  logic [      BRD_LANES-1:0][STC_GROUP_W-1:0] group_nxt;
+  logic [         FILL_W-1:0]                  fill_nxt;
 
-  // barrel shift by the fill, in steps of four bits
+  // barrel shift by the fill, in steps of two bits
   always_comb begin
     for (int unsigned lane = 0; lane < BRD_LANES; lane++) begin
       shifted[lane] = MERGE_W'(lane_beat[lane]);
@@ -343,31 +367,35 @@ module yf_ingress
   // leftover below it. Leftover bits above the fill are stale, so they are
   // never cleared.
   always_comb begin
-    for (int unsigned step = 0; step < GROUP_STEPS; step++) begin
+    for (int unsigned step = 0; step < STC_GROUP_STEPS; step++) begin
       use_beat_step[step] = need_beat && (fill_r <= FILL_W'(step));
     end
   end
 
   always_comb begin
     for (int unsigned lane = 0; lane < BRD_LANES; lane++) begin
-      for (int unsigned k = 0; k < BRD_GROUP_INFO_W; k++) begin
-        group_info_nxt[lane][k] = use_beat_step[k/STEP_W] ? shifted[lane][k] : leftover_r[lane][k];
+      for (int unsigned k = 0; k < STC_GROUP_W; k++) begin
+        group_nxt[lane][k] = use_beat_step[k/STEP_W] ? shifted[lane][k] : leftover_r[lane][k];
       end
 
-      if (need_beat) begin
-        leftover_nxt[lane] = shifted[lane][MERGE_W-1:BRD_GROUP_INFO_W];
+      if (staircase && need_beat) begin
+        leftover_nxt[lane] = LEFTOVER_W'(shifted[lane][MERGE_W-1:STC_GROUP_W]);
+      end else if (staircase) begin
+        leftover_nxt[lane] = LEFTOVER_W'(leftover_r[lane][LEFTOVER_W-1:STC_GROUP_W]);
+      end else if (need_beat) begin
+        leftover_nxt[lane] = LEFTOVER_W'(shifted[lane][MERGE_W-1:BRD_GROUP_INFO_W]);
       end else begin
         leftover_nxt[lane] = LEFTOVER_W'(leftover_r[lane][LEFTOVER_W-1:BRD_GROUP_INFO_W]);
       end
     end
   end
 
-  assign fill_nxt = need_beat ? fill_r + FILL_GAIN : fill_r - FILL_GROUP;
+  assign fill_nxt = need_beat ? fill_r + fill_gain : fill_r - fill_group;
 
   always_ff @(posedge i_clk) begin
     if (form) begin
-      leftover_r   <= leftover_nxt;
-      group_info_r <= group_info_nxt;
+      leftover_r <= leftover_nxt;
+      group_r    <= group_nxt;
     end
   end
 
@@ -376,6 +404,9 @@ module yf_ingress
   // ===========================================================================
   logic [GROUP_INDEX_W-1:0] group_index_r;
   logic                     group_first_r;
+  logic [GROUP_INDEX_W-1:0] last_group;
+
+  assign last_group = staircase ? STC_LAST_GROUP : BRD_LAST_GROUP;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -386,15 +417,23 @@ module yf_ingress
     end else if (form) begin
       group_valid_r <= 1'b1;
       group_first_r <= (group_index_r == '0);
-      group_index_r <= (group_index_r == LAST_GROUP) ? '0 : group_index_r + 1'b1;
+      group_index_r <= (group_index_r == last_group) ? '0 : group_index_r + 1'b1;
       fill_r        <= fill_nxt;
     end else if (i_group_ready) begin
       group_valid_r <= 1'b0;
     end
   end
 
+  always_comb begin
+    for (int unsigned lane = 0; lane < BRD_LANES; lane++) begin
+      o_group_info[lane] = group_r[lane][BRD_GROUP_INFO_W-1:0];
+    end
+    for (int unsigned k = 0; k < PAIR_W; k++) begin
+      o_pair_info[k] = group_r[k%BRD_LANES][k/BRD_LANES];
+    end
+  end
+
   assign o_group_valid = group_valid_r;
-  assign o_group_info  = group_info_r;
   assign o_group_first = group_first_r;
 
   // ===========================================================================
@@ -419,30 +458,33 @@ module yf_ingress
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  if (BRD_FRAME_HOST_BEATS * LANE_BEAT_W != BRD_GROUPS_PER_FRAME * BRD_GROUP_INFO_W) begin : g_frame
+  if (BRD_FRAME_HOST_BEATS * LANE_BEAT_W != BRD_GROUPS_PER_FRAME * BRD_GROUP_INFO_W ||
+      STC_FRAME_HOST_BEATS * LANE_BEAT_W != STC_FRAME_PAIRS * STC_GROUP_W) begin : g_frame
     $error("yf_ingress: a frame is not a whole number of groups");
   end
 
-  if (BRD_GROUP_INFO_W % STEP_W != 0 || LANE_BEAT_W % STEP_W != 0) begin : g_step
+  if (BRD_GROUP_INFO_W % STEP_W != 0 || STC_GROUP_W % STEP_W != 0 || LANE_BEAT_W % STEP_W != 0)
+  begin : g_step
     $error("yf_ingress: shift step does not divide the group and beat widths");
   end
 
   // independent counts of the gearbox, the beat grid and the group grid
   localparam int unsigned CHECK_BITS_W = $clog2(MERGE_W + 1);
-  localparam logic [BEAT_INDEX_W:0] POSITION_WRAP = (BEAT_INDEX_W + 1)'(BRD_FRAME_HOST_BEATS);
 
-  logic [            CHECK_BITS_W-1:0] check_bits_r;
-  logic [            CHECK_BITS_W-1:0] check_bits_gain;
-  logic [            BEAT_INDEX_W-1:0] check_taken_r;
-  logic [            BEAT_INDEX_W-1:0] check_free_position;
-  logic [              BEAT_INDEX_W:0] check_position_sum;
-  logic [           GROUP_INDEX_W-1:0] check_groups_r;
-  logic                                check_host_r;
-  logic                                check_running_r;
-  logic [BRD_LANES*BRD_GROUP_INFO_W:0] check_group;
-  logic [BRD_LANES*BRD_GROUP_INFO_W:0] check_group_r;
-  logic                                check_held_r;
-  logic [                         5:0] check_controls;
+  logic [                   CHECK_BITS_W-1:0] check_bits_r;
+  logic [                   CHECK_BITS_W-1:0] check_bits_gain;
+  logic [                   BEAT_INDEX_W-1:0] check_taken_r;
+  logic [                   BEAT_INDEX_W-1:0] check_free_position;
+  logic [                     BEAT_INDEX_W:0] check_position_sum;
+  logic [                  GROUP_INDEX_W-1:0] check_groups_r;
+  logic                                       check_host_r;
+  logic                                       check_running_r;
+  logic [BRD_LANES*BRD_GROUP_INFO_W+PAIR_W:0] check_group;
+  logic [BRD_LANES*BRD_GROUP_INFO_W+PAIR_W:0] check_group_r;
+  logic [                   CHECK_BITS_W-1:0] check_bits_group;
+  logic [                     BEAT_INDEX_W:0] check_position_wrap;
+  logic                                       check_held_r;
+  logic [                                6:0] check_controls;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -454,13 +496,13 @@ module yf_ingress
     end else begin
       check_running_r <= started;
       if (form) begin
-        check_bits_r <= check_bits_r + check_bits_gain - CHECK_BITS_W'(BRD_GROUP_INFO_W);
+        check_bits_r <= check_bits_r + check_bits_gain - check_bits_group;
       end
       if (take) begin
-        check_taken_r <= (check_taken_r == LAST_BEAT) ? '0 : check_taken_r + 1'b1;
+        check_taken_r <= (check_taken_r == last_beat) ? '0 : check_taken_r + 1'b1;
       end
       if (o_group_valid && i_group_ready) begin
-        check_groups_r <= (check_groups_r == LAST_GROUP) ? '0 : check_groups_r + 1'b1;
+        check_groups_r <= (check_groups_r == last_group) ? '0 : check_groups_r + 1'b1;
       end
       if (i_tx_tvalid && o_tx_tready) begin
         check_host_r <= 1'b1;
@@ -468,7 +510,9 @@ module yf_ingress
     end
   end
 
-  assign check_group = {o_group_first, o_group_info};
+  assign check_group = {o_group_first, o_group_info, o_pair_info};
+  assign check_bits_group = staircase ? CHECK_BITS_W'(STC_GROUP_W) : CHECK_BITS_W'(BRD_GROUP_INFO_W);
+  assign check_position_wrap = (BEAT_INDEX_W + 1)'(last_beat) + 1'b1;
 
   // group offered and not taken, with its contents
   always_ff @(posedge i_clk) begin
@@ -480,7 +524,7 @@ module yf_ingress
     check_group_r <= check_group;
   end
   assign check_controls = {
-    i_run, i_tx_tvalid, i_group_ready, o_group_valid, o_tx_tready, o_underrun
+    i_run, i_tx_tvalid, i_group_ready, o_group_valid, o_tx_tready, o_underrun, i_mode
   };
 
   assign check_bits_gain = take ? CHECK_BITS_W'(LANE_BEAT_W) : '0;
@@ -488,7 +532,7 @@ module yf_ingress
   // frame position of the next free beat position, and where the buffered
   // beats say it should be
   assign check_free_position = (state_index_r >= BEAT_INDEX_W'(3)) ?
-      state_index_r - BEAT_INDEX_W'(3) : state_index_r + BEAT_INDEX_W'(BRD_FRAME_HOST_BEATS - 3);
+      state_index_r - BEAT_INDEX_W'(3) : state_index_r + last_beat - BEAT_INDEX_W'(2);
   assign check_position_sum = {1'b0, check_taken_r} + (BEAT_INDEX_W + 1)'(buffer_count);
 
   a_group_hold :
@@ -516,7 +560,7 @@ module yf_ingress
   a_first_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_run && o_group_valid && i_group_ready |-> o_group_first == (check_groups_r == '0))
-  else $error("yf_ingress: first flag off the 1152 group period");
+  else $error("yf_ingress: first flag off the group period of the frame");
 
   a_fill_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -536,8 +580,8 @@ module yf_ingress
 
   a_beat_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_run |-> check_free_position == ((check_position_sum >= POSITION_WRAP) ?
-      BEAT_INDEX_W'(check_position_sum - POSITION_WRAP) : BEAT_INDEX_W'(check_position_sum)))
+      i_run |-> check_free_position == ((check_position_sum >= check_position_wrap) ?
+      BEAT_INDEX_W'(check_position_sum - check_position_wrap) : BEAT_INDEX_W'(check_position_sum)))
   else $error("yf_ingress: scrambler position does not follow the buffered beats");
 
   a_empty_copies :

@@ -1,5 +1,5 @@
 // =============================================================================
-// yf_txfrm.sv : braided transmit framer
+// yf_txfrm.sv : transmit framer of both modes
 // =============================================================================
 
 module yf_txfrm
@@ -8,6 +8,7 @@ module yf_txfrm
     input  logic             i_clk,
     input  logic             i_rst_n,
     input  logic             i_run,
+    input  mode_e            i_mode,
     input  logic             i_coded_valid,
     output logic             o_coded_ready,
     input  brd_coded_group_t i_coded,
@@ -22,13 +23,18 @@ module yf_txfrm
   // Sizes
   // ===========================================================================
   // Lane buffers move in units of 16 bits, because a group, a beat and the
-  // first beat of a frame all carry whole units of every lane.
+  // first beat of a frame all carry whole units of every lane. A staircase
+  // word is split into the lanes in alternate units, so that both modes
+  // take 31 units of each lane per beat.
   localparam int unsigned UNIT_W = 16;
   localparam int unsigned GROUP_UNITS = BRD_GROUP_CODED_W / UNIT_W;  // 32
   localparam int unsigned LANE_BEAT_W = DATA_PER_BEAT / BRD_LANES;  // 496
   localparam int unsigned LANE_FIRST_W = BRD_FIRST_FEC_W / BRD_LANES;  // 80
   localparam int unsigned BEAT_UNITS = LANE_BEAT_W / UNIT_W;  // 31
   localparam int unsigned FIRST_UNITS = LANE_FIRST_W / UNIT_W;  // 5
+  localparam int unsigned STC_FIRST_UNITS = STC_FIRST_FEC_W / (BRD_LANES * UNIT_W);  // 27
+  localparam int unsigned STC_WORDS_PER_FRAME = HAM_WORDS_PER_FRAME / HAM_WORDS;  // 2197
+  localparam int unsigned STC_UNIT_W = BRD_LANES * UNIT_W;  // 32
   localparam int unsigned FEC_FIRST_BIT = FAW_W + BRD_PAD_W;  // 832
   localparam int unsigned LINE_QUARTER_W = BEAT_W / PILOTS_PER_BEAT;  // 256
 
@@ -47,18 +53,35 @@ module yf_txfrm
   localparam int unsigned OFFSET_W = $clog2(GROUP_UNITS);
   localparam int unsigned POINTER_W = SLOT_W + OFFSET_W;
   localparam int unsigned LEVEL_W = $clog2(CAPACITY + 1);
-  localparam int unsigned BEAT_COUNT_W = $clog2(BRD_FRAME_BEATS);
-  localparam int unsigned GROUP_COUNT_W = $clog2(BRD_GROUPS_PER_FRAME);
+  localparam int unsigned BEAT_COUNT_W = $clog2(STC_FRAME_BEATS);
+  localparam int unsigned GROUP_COUNT_W = $clog2(STC_WORDS_PER_FRAME);
 
   localparam logic [LEVEL_W-1:0] LEVEL_CAPACITY = LEVEL_W'(CAPACITY);
   localparam logic [LEVEL_W-1:0] LEVEL_ROOM = LEVEL_W'(CAPACITY - GROUP_UNITS);
   localparam logic [LEVEL_W-1:0] LEVEL_START = LEVEL_W'(START_UNITS);
   localparam logic [LEVEL_W-1:0] LEVEL_GROUP = LEVEL_W'(GROUP_UNITS);
   localparam logic [LEVEL_W-1:0] LEVEL_BEAT = LEVEL_W'(BEAT_UNITS);
-  localparam logic [LEVEL_W-1:0] LEVEL_FIRST = LEVEL_W'(FIRST_UNITS);
+  localparam logic [LEVEL_W-1:0] BRD_LEVEL_FIRST = LEVEL_W'(FIRST_UNITS);
+  localparam logic [LEVEL_W-1:0] STC_LEVEL_FIRST = LEVEL_W'(STC_FIRST_UNITS);
 
-  localparam logic [BEAT_COUNT_W-1:0] LAST_BEAT = BEAT_COUNT_W'(BRD_FRAME_BEATS - 1);
-  localparam logic [GROUP_COUNT_W-1:0] LAST_GROUP = GROUP_COUNT_W'(BRD_GROUPS_PER_FRAME - 1);
+  localparam logic [BEAT_COUNT_W-1:0] BRD_LAST_BEAT = BEAT_COUNT_W'(BRD_FRAME_BEATS - 1);
+  localparam logic [BEAT_COUNT_W-1:0] STC_LAST_BEAT = BEAT_COUNT_W'(STC_FRAME_BEATS - 1);
+  localparam logic [GROUP_COUNT_W-1:0] BRD_LAST_GROUP = GROUP_COUNT_W'(BRD_GROUPS_PER_FRAME - 1);
+  localparam logic [GROUP_COUNT_W-1:0] STC_LAST_GROUP = GROUP_COUNT_W'(STC_WORDS_PER_FRAME - 1);
+
+  // ===========================================================================
+  // Mode
+  // ===========================================================================
+  // The mode is taken at the start and stays for the whole run.
+  logic                     staircase;
+  logic [      LEVEL_W-1:0] level_first;
+  logic [ BEAT_COUNT_W-1:0] last_beat;
+  logic [GROUP_COUNT_W-1:0] last_group;
+
+  assign staircase   = (i_mode == MODE_STAIRCASE);
+  assign level_first = staircase ? STC_LEVEL_FIRST : BRD_LEVEL_FIRST;
+  assign last_beat   = staircase ? STC_LAST_BEAT : BRD_LAST_BEAT;
+  assign last_group  = staircase ? STC_LAST_GROUP : BRD_LAST_GROUP;
 
   // ===========================================================================
   // Buffer control
@@ -93,7 +116,7 @@ module yf_txfrm
   always_comb begin
     consume = '0;
     if (emit_r) begin
-      consume = first_beat_r ? LEVEL_FIRST : LEVEL_BEAT;
+      consume = first_beat_r ? level_first : LEVEL_BEAT;
     end
   end
 
@@ -103,7 +126,7 @@ module yf_txfrm
   always_comb begin
     consume_next = '0;
     if (emit_r) begin
-      consume_next = last_beat_r ? LEVEL_FIRST : LEVEL_BEAT;
+      consume_next = last_beat_r ? level_first : LEVEL_BEAT;
     end
   end
 
@@ -134,14 +157,14 @@ module yf_txfrm
 
       if (accept) begin
         write_slot_nxt = write_slot_r + 1'b1;
-        group_nxt      = (group_r == LAST_GROUP) ? '0 : group_r + 1'b1;
+        group_nxt      = (group_r == last_group) ? '0 : group_r + 1'b1;
       end
 
       if (emit_r) begin
         read_pointer_nxt = read_pointer_step;
         beat_nxt         = last_beat_r ? '0 : beat_r + 1'b1;
         first_beat_nxt   = last_beat_r;
-        last_beat_nxt    = (beat_r == LAST_BEAT - 1'b1);
+        last_beat_nxt    = (beat_r == last_beat - 1'b1);
       end
     end
   end
@@ -175,7 +198,19 @@ module yf_txfrm
   // ===========================================================================
   // Lane buffers
   // ===========================================================================
-  logic [BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_bits;
+  logic             [BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_bits;
+  brd_coded_group_t                                  lane_write;
+
+  // staircase word units alternate between the lanes
+  always_comb begin
+    lane_write = i_coded;
+    if (staircase) begin
+      for (int unsigned k = 0; k < BRD_GROUP_CODED_W * BRD_LANES; k++) begin
+        lane_write[(k/UNIT_W)%BRD_LANES][UNIT_W*(k/STC_UNIT_W)+k%UNIT_W] =
+            i_coded[k/BRD_GROUP_CODED_W][k%BRD_GROUP_CODED_W];
+      end
+    end
+  end
 
   // The lanes follow the read pointer without the stop, which keeps the run
   // input off their pointer copies. After a stop their copies are wrong for
@@ -191,7 +226,7 @@ module yf_txfrm
         .i_rst_n          (i_rst_n),
         .i_write          (accept && i_run),
         .i_write_slot     (write_slot_r),
-        .i_write_data     (i_coded[lane]),
+        .i_write_data     (lane_write[lane]),
         .i_read_slot_nxt  (read_pointer_step[POINTER_W-1:OFFSET_W]),
         .i_read_offset_nxt(read_pointer_step[OFFSET_W-1:0]),
         .o_read_data      (lane_bits[lane])
@@ -217,21 +252,32 @@ module yf_txfrm
   // Beat assembly
   // ===========================================================================
   logic  [DATA_PER_BEAT-1:0] data_bits;
+  logic  [DATA_PER_BEAT-1:0] brd_bits;
+  logic  [DATA_PER_BEAT-1:0] stc_bits;
   beat_t                     line_bits;
 
-  // Lanes swap on odd bit pairs, so each lane gets half of the sign bits.
+  // Braided lanes swap on odd bit pairs, so each lane gets half of the sign
+  // bits. Staircase FEC data follows the FAW directly.
   always_comb begin
     for (int d = 0; d < DATA_PER_BEAT; d++) begin
-      data_bits[d] = lane_bits[(d^(d/2))%2][d/2];
+      brd_bits[d] = lane_bits[(d^(d/2))%2][d/2];
+      stc_bits[d] = lane_bits[(d/UNIT_W)%BRD_LANES][UNIT_W*(d/STC_UNIT_W)+d%UNIT_W];
     end
 
     if (first_beat_r) begin
-      data_bits[FAW_W-1:0]             = FAW;
-      data_bits[FEC_FIRST_BIT-1:FAW_W] = '0;
+      brd_bits[FAW_W-1:0]             = FAW;
+      brd_bits[FEC_FIRST_BIT-1:FAW_W] = '0;
       for (int f = 0; f < BRD_FIRST_FEC_W; f++) begin
-        data_bits[FEC_FIRST_BIT+f] = lane_bits[(f^(f/2))%2][f/2];
+        brd_bits[FEC_FIRST_BIT+f] = lane_bits[(f^(f/2))%2][f/2];
+      end
+
+      stc_bits[FAW_W-1:0] = FAW;
+      for (int f = 0; f < STC_FIRST_FEC_W; f++) begin
+        stc_bits[FAW_W+f] = lane_bits[(f/UNIT_W)%BRD_LANES][UNIT_W*(f/STC_UNIT_W)+f%UNIT_W];
       end
     end
+
+    data_bits = staircase ? stc_bits : brd_bits;
   end
 
   // data positions and pilot symbols
@@ -292,8 +338,9 @@ module yf_txfrm
     $error("yf_txfrm: lane takes are not whole units");
   end
 
-  if (FIRST_UNITS + (BRD_FRAME_BEATS - 1) * BEAT_UNITS != BRD_GROUPS_PER_FRAME * GROUP_UNITS)
-  begin : g_frame
+  if (FIRST_UNITS + (BRD_FRAME_BEATS - 1) * BEAT_UNITS != BRD_GROUPS_PER_FRAME * GROUP_UNITS ||
+      STC_FIRST_UNITS + (STC_FRAME_BEATS - 1) * BEAT_UNITS != STC_WORDS_PER_FRAME * GROUP_UNITS ||
+      STC_FIRST_UNITS * STC_UNIT_W != STC_FIRST_FEC_W) begin : g_frame
     $error("yf_txfrm: frame does not hold a whole number of groups");
   end
 
@@ -304,7 +351,9 @@ module yf_txfrm
 
   // coded stream handshake
   a_controls_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_run, i_coded_valid}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_run, i_mode, i_coded_valid}
+  ))
   else $error("yf_txfrm: unknown run or coded valid");
 
   a_coded_stable :
@@ -339,16 +388,16 @@ module yf_txfrm
 
   // frame grid
   a_beat_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_r <= LAST_BEAT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_r <= last_beat)
   else $error("yf_txfrm: beat count past the frame");
 
   a_group_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_r <= LAST_GROUP)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_r <= last_group)
   else $error("yf_txfrm: group count past the frame");
 
   a_beat_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (first_beat_r == (beat_r == '0)) && (last_beat_r == (beat_r == LAST_BEAT)))
+    (first_beat_r == (beat_r == '0)) && (last_beat_r == (beat_r == last_beat)))
   else $error("yf_txfrm: beat flags disagree with the beat count");
 
   a_frame_on_group :
