@@ -1338,10 +1338,10 @@ module tb_top;
     expect_line_status("after CTRL.MODE cleared while running", STATUS_STC_LINE);
     wait_line_beats(STC_FRAME_BEATS + 400);
 
-    // stop by the soft reset, then start in braided mode with the same write
-    // that clears it
+    // stop by the soft reset with CTRL.MODE set again, then clear the mode
+    // and the soft reset in one write, which starts in braided mode
     u_line.stop_allowed <= 1'b1;
-    reg_write(REG_CTRL, CTRL_TX_SOFT);
+    reg_write(REG_CTRL, CTRL_TX_SOFT | (32'h1 << CTRL_MODE));
     @(posedge clk);
     expect_tx_idle(20, "after TX_SOFT_RESET");
     tx_start(CTRL_TX_RUN);
