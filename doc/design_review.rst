@@ -82,8 +82,14 @@ yet.
      - serious
      - Signal fail is also raised for an interval that held unlocked time,
        loss of signal or too many failed beats.
-     - Not built yet, because the SD and SF alarms are not built. Planned:
-       SD and SF test across an outage and recovery.
+     - ``alarm_sf`` polls the alarms once per interval of 1000 cycles
+       across a line outage of 3000 cycles and compares every poll and
+       interrupt cause with the model. SF is raised before the first lock,
+       cleared once locked, raised by the outage, held through it and the
+       relock, and cleared after. The test is a known issue for its host
+       beat check (``doc/known_issues.rst``). That SD keeps its state
+       through an interval that raises SF is checked only by an assertion
+       of ``yf_regs_alarm`` and by the model.
    * - 7
      - A braided frame carried a fractional number of host beats, so the
        host beat grid moved at every relock.
@@ -133,7 +139,8 @@ yet.
        loss of signal (``LOS_TIMEOUT``), and the SD and SF interval is
        counted in core cycles (interface sections 9.3 and 9.8).
      - ``rxfrm_los_timeout`` and ``rxfrm_outage_valid`` on the framer and
-       ``rx_recovery_valid`` at the top level. Signal fail is not built.
+       ``rx_recovery_valid`` at the top level. ``alarm_sf`` shows intervals
+       that end while the line sends no valid beat and raise SF.
 
 2. Review of later changes
 ==========================

@@ -691,8 +691,8 @@ data of each mode is given in section 3.2, and ``STATUS.TX_MODE`` gives the
 mode.
 
 Each lane inverts one bit per mean gap ``M = B + (2^W - 1)/2``, so the bit
-error rate on the FEC data is ``1/M``. ``M`` is set in steps of one half
-bit, which sets a rate of 1e-2 to within 0.5 percent and lower rates more
+error rate on the FEC data is ``1/M``. ``M`` is set in steps of one bit,
+which sets a rate near 1e-2 to within 0.5 percent and lower rates more
 finely. The settings of the following table are examples.
 
 ======  ============  ==============  ===========

@@ -23,8 +23,38 @@ issues in ``dv/tests/*.list`` carry the same reason there.
    * - Staircase mode
      - Not built. ``CTRL.MODE`` is stored, and a change flushes the receive
        direction, but both directions always run the braided code.
-   * - Error injector, SD and SF alarms
-     - Not built. Interrupt causes 5 and 6 read as 0.
+   * - Error injector in staircase mode
+     - The injector keeps the FAW of a staircase frame, using
+       ``STATUS.TX_MODE`` and the first-beat flag of the framer, but no test
+       runs it in staircase mode, so no staircase line with inverted bits
+       has been compared with the model.
+   * - Injector gap distribution
+     - The gaps between inversions of a lane are uniform over ``GAP_BASE``
+       to ``GAP_BASE + 2^GAP_SPREAD - 1`` (interface section 7.7), not
+       geometric, so the errors are spread more evenly than independent
+       errors of the same rate. ``inject`` checks the count against a
+       Poisson bound of four standard deviations, which is wider than the
+       spread of such gaps.
+   * - ``alarm_sf`` host beat check
+     - Known to fail. The line stops for 3000 cycles at line beat 3500, and
+       in the 21 cycles after its last beat the design delivers 6 host
+       beats that the window model does not predict, so the in-order host
+       beat check of the recovery mode fails from there on. The 6 beats
+       carry the transmitted data without error. Every alarm poll and
+       interrupt cause of the test matches the model. The model has
+       predicted fewer beats at a line stop since it follows the banked
+       window schedule (egress in beat 3 of slot R + 104), and
+       ``rx_recovery_valid`` and ``rx_counters`` fail in the same way on
+       this tree. Whether the design or the model departs from interface
+       section 9.6 has not been settled.
+   * - Alarm decisions near an interval end
+     - The model places a receive event within 100 cycles after and 16
+       cycles before the cycle of the line beat that decides it, so an
+       interval whose counts cross a threshold only inside these margins is
+       accepted with either outcome. The alarm tests keep their thresholds
+       far from the counts, and only the intervals of the first lock and of
+       the end of the injection are left open. The corrected-bit and
+       failed-beat counts of an interval never saturate in simulation.
    * - Lane assignment of the line bits
      - Each lane carries sign and amplitude bits in equal share (interface
        section 4.3). The design choices of ``doc/decoder.rst`` section 7.3
@@ -74,13 +104,20 @@ issues in ``dv/tests/*.list`` carry the same reason there.
    * - Counter saturation
      - Saturation at 2^48-1 is never reached in simulation and is covered
        only by assertions.
-   * - Receive counter cases not reached
-     - ``rx_counters`` compares counters 0 to 6 with the model, but its
-       outage ends the lock by the LOS timeout. A missed FAW that keeps the
-       lock (counted as a frame start by the model), a row pair handed over
-       after a flush and a count in the cycle of a snapshot do not occur in
-       it. The expected drops and failed beats follow the host beats that
-       were received, because the model has no timing of the output FIFO.
+   * - Receive counter cases
+     - ``rx_counters`` zeroes the FAW of TX frame 3, which the framer misses
+       while keeping the lock, and of frames 8 to 10, which end the lock by
+       FAW misses with the line running. It holds the host off until its
+       outage and takes a flagged beat in the setup phase of the snapshot
+       with clear, so that beat reaches the counters in the cycle of the
+       snapshot. A row pair that reaches the registers after a flush is
+       shown only by a testbench count of row counts in the 128 cycles
+       after a flush. The test fails on this tree, because the model
+       predicts one row pair fewer than the design at each line stop (see
+       the ``alarm_sf`` row), and with the original stimulus it fails in the
+       same way. The expected drops and failed beats follow the host beats
+       that were received, because the model has no timing of the output
+       FIFO.
    * - Fixed-point loss
      - Measured in full on the idealised schedule (``make ber``) and in
        quick mode on the exact window schedule
@@ -102,10 +139,15 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        equivalence flow on the mutated module, because the loop pass that
        each adds only writes past the end of an array. ``m022`` is waived as
        equivalent, because its register is always loaded before it is read.
+       ``m048`` to ``m053`` (alarms and error injector) were drawn after
+       these runs and have not been run. ``m019`` and ``m020`` point at
+       ``yf_regs_irq.sv`` and ``yf_regs_count.sv``, where their lines moved
+       when ``yf_regs`` was split, and ``m018`` at the new line number.
    * - CI run time
      - ``make check`` took 1517 s on a clean clone on the 8-core machine
        (lint 488 s, test 850 s, elab 88 s, formal 166 s and schedule 228 s
        side by side, then mutants 666 s). The ten minutes aimed at for lint,
        test and elab are not met, because the top-level receive tests take
        two to five minutes each and Verilator lint of the full design about
-       eight.
+       eight. ``inject`` (75 s), ``alarm_sd`` (232 s) and ``alarm_sf``
+       (206 s) were added after that run and lengthen ``make test``.
