@@ -152,15 +152,17 @@ module yf_stc_enc
     end
   end
 
+  // The fields load with every move and s0_valid_r alone marks a slot that
+  // was taken, which keeps the handshake inputs off the wide enables.
   always_ff @(posedge i_clk) begin
-    if (slot_go) begin
+    if (advance) begin
       s0_pair_r      <= slot_pair;
       s0_first_r     <= slot_pair && (pair_index_r == '0);
       s0_fill_r      <= fill_r;
       s0_row_pair_r  <= pair_index_r[ROW_PAIR_W-1:0];
       s0_zero_left_r <= block0_r || (pair_index_r[ROW_PAIR_W-1:0] == '0);
     end
-    if (take) begin
+    if (advance && slot_pair) begin
       s0_info_r <= i_info;
     end
   end
@@ -243,7 +245,7 @@ module yf_stc_enc
       s0_valid_nxt = slot_go;
       s1_valid_nxt = s0_valid_r;
     end
-    if (slot_go) begin
+    if (advance) begin
       s0_pair_nxt     = slot_pair;
       s0_row_pair_nxt = pair_index_r[ROW_PAIR_W-1:0];
     end
