@@ -428,7 +428,8 @@ the first cycle in which it no longer holds. ``o_line_tx_valid`` rises within
 16 cycles of the start with the first beat of a frame, then stays high in
 every cycle, and is low from the cycle after the stop. A stop discards every beat and every
 host beat inside the transmit direction. A start begins a new frame, a new
-scrambler sequence and a new code from block row 0.
+scrambler sequence and a new code, from block row 0 in braided mode and from
+block 0 in staircase mode (sections 4.4 and 5.5).
 
 The transmit direction takes ``CTRL.MODE`` at its start, and
 ``STATUS.TX_MODE`` gives the mode on the line. A change of ``CTRL.MODE``
