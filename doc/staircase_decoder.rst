@@ -31,7 +31,7 @@ pipeline is reset.
 and ``S5`` and the two parities with constant XOR trees, solves the error
 locator in ``yf_bch_hd_t3`` and decodes up to three locators into a
 correction mask. It is parameterised like the braided decoder and builds
-over GF(2^10) with x^10+x^3+1 for the staircase and over GF(2^6) for the
+over GF(2^10) with x^10+x^3+1 for the staircase and over GF(2^4) for the
 proof. Bit ``k`` of the word is ``v[k]``, and an error in bit ``k`` has the
 locator ``alpha^(N-1-k)``.
 
