@@ -182,6 +182,10 @@ module yf_regs_alarm
   ))
   else $error("yf_regs_alarm: unknown control or event");
 
+  a_clear_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_sd && !o_sf)
+  else $error("yf_regs_alarm: alarm raised after a reset cycle");
+
   a_idle_when_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_sd && !o_sf)
   else $error("yf_regs_alarm: alarm raised while the receive direction is stopped");
