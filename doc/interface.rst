@@ -983,9 +983,9 @@ Two decodes write one bit in one beat      later stage wins (section 9.7)
 11. Not implemented
 ===================
 
-The release does not yet contain the staircase mode. ``CTRL.MODE`` is
-stored and read back, but a value of 1 selects no staircase code. Both
-directions then keep to the braided code, and the receiver searches for
-braided frames of 1190 beats. The staircase counts of section 7.6 and the
-error injector in staircase mode wait for the staircase paths, so the
-injector has only been tested in braided mode.
+The release does not yet contain the staircase receive direction. With
+``CTRL.MODE`` set to 1 the transmit direction sends the staircase frames of
+section 5, but the receiver keeps searching for braided frames of 1190
+beats, so it does not lock to a staircase line. The staircase counts of
+section 7.6 wait for that path, and the error injector has been tested in
+staircase mode on the line only.

@@ -24,10 +24,11 @@ issues in ``dv/tests/*.list`` carry the same reason there.
      - Not built. ``CTRL.MODE`` is stored, and a change flushes the receive
        direction, but both directions always run the braided code.
    * - Error injector in staircase mode
-     - The injector keeps the FAW of a staircase frame, using
-       ``STATUS.TX_MODE`` and the first-beat flag of the framer, but no test
-       runs it in staircase mode, so no staircase line with inverted bits
-       has been compared with the model.
+     - ``inject_stc`` compares a staircase line with inversions at 1e-3
+       with the model bit for bit, but the staircase receive direction is
+       not built, so no staircase loopback with inversions has been
+       decoded, and the staircase counts of interface section 7.6 do not
+       exist yet.
    * - Injector gap distribution
      - The gaps between inversions of a lane are uniform over ``GAP_BASE``
        to ``GAP_BASE + 2^GAP_SPREAD - 1`` (interface section 7.7), not
@@ -149,5 +150,6 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        side by side, then mutants 666 s). The ten minutes aimed at for lint,
        test and elab are not met, because the top-level receive tests take
        two to five minutes each and Verilator lint of the full design about
-       eight. ``inject`` (75 s), ``alarm_sd`` (232 s) and ``alarm_sf``
-       (206 s) were added after that run and lengthen ``make test``.
+       eight. ``inject`` (91 s), ``inject_stc`` (184 s), ``alarm_sd`` and
+       ``alarm_sf`` (206 s) were added after that run and lengthen
+       ``make test``.

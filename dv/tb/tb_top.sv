@@ -1447,6 +1447,17 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // inject_stc: error injector on a staircase line against the model
+  // ===========================================================================
+  task automatic test_inject_stc();
+    u_host.enable = 1'b1;
+    inject_settings(INJECT_RATE_1E3, 32'h57C0_0003);
+    inject_enable(1'b1);
+    tx_start(CTRL_STC_RUN);
+    wait_line_beats(2 * STC_FRAME_BEATS + 8);
+  endtask
+
+  // ===========================================================================
   // alarm_sd: SD raised and cleared around an injected rate in loopback
   // ===========================================================================
   localparam int unsigned SD_INTERVAL = 1200;
@@ -1470,6 +1481,19 @@ module tb_top;
     for (int k = 0; k < SD_POLLS; k++) begin
       alarm_poll($sformatf("interval%0d", k), start, SD_INTERVAL, k);
       if (k == 4) inject_enable(1'b0);
+      if (k == 7) inject_enable(1'b1);
+    end
+
+    // SD raised again, then an interval write late in an interval full of
+    // corrected bits. Its count is dropped, so the next interval clears SD.
+    for (int k = SD_POLLS; k < SD_POLLS + 3; k++) begin
+      alarm_poll($sformatf("interval%0d", k), start, SD_INTERVAL, k);
+    end
+    inject_enable(1'b0);
+    while (cycle < start + (SD_POLLS + 3) * SD_INTERVAL - SD_INTERVAL / 10) @(posedge clk);
+    alarm_setup(SD_INTERVAL, 500, 100, 1000, start);
+    for (int k = 0; k < 2; k++) begin
+      alarm_poll($sformatf("restarted%0d", k), start, SD_INTERVAL, k);
     end
 
     // RX soft reset clears both alarms without a cause, and an access
@@ -1589,6 +1613,7 @@ module tb_top;
       "rx_mode_switch": test_rx_mode_switch();
       "reset_domains": test_reset_domains();
       "inject": test_inject();
+      "inject_stc": test_inject_stc();
       "alarm_sd": test_alarm_sd();
       "alarm_sf": test_alarm_sf();
       "stc_frames": test_stc_frames();

@@ -436,12 +436,12 @@ class Alarms:
                         next_sd.add(sd)
         return sf_states, next_sd, (c_low, c_high, f_low, f_high, u_sure, u_maybe, l_low, l_high)
 
-    def run(self, first, last):
+    def run(self, first, last, sd_states=None):
         """Decisions of the intervals from cycle `first` that end before `last`.
 
         Returns a list of (end cycle, SD states, SF states, counts).
         """
-        sd_states = {0}
+        sd_states = {0} if sd_states is None else sd_states
         result = []
         start = first
         while start + self.interval - 1 < last:
@@ -453,20 +453,21 @@ class Alarms:
 
 
 def read_alarm_log(path):
-    """Interval start, thresholds and STATUS polls logged by the testbench."""
-    setup, polls = None, []
+    """Interval starts with their thresholds, and STATUS polls, logged by the testbench."""
+    setups, polls = [], []
     with open(path) as handle:
         for line in handle:
             words = line.split()
             if not words:
                 continue
             if words[0] == "alarm_setup":
-                setup = dict(start=int(words[1]), interval=int(words[2]), sd_set=int(words[3]),
-                             sd_clear=int(words[4]), sf_set=int(words[5]))
+                setups.append(dict(start=int(words[1]), interval=int(words[2]),
+                                   sd_set=int(words[3]), sd_clear=int(words[4]),
+                                   sf_set=int(words[5])))
             elif words[0] == "alarm_poll":
                 polls.append(dict(label=words[1], cycle=int(words[2]), status=int(words[3]),
                                   causes=int(words[4]), irq=int(words[5])))
-    return setup, polls
+    return setups, polls
 
 
 def check_alarms(report, model, expected, out_cycle, out_user, out_data, exercised,
@@ -477,13 +478,24 @@ def check_alarms(report, model, expected, out_cycle, out_user, out_data, exercis
     cleared.
     """
     events = Events(model, expected, out_cycle, out_user, out_data)
-    setup, polls = read_alarm_log(path)
-    if not report.check(setup is not None and len(polls) > 0,
+    setups, polls = read_alarm_log(path)
+    if not report.check(bool(setups) and len(polls) > 0,
                         "the testbench logged no alarm setup or no STATUS poll"):
         return
-    alarms = Alarms(events, setup["interval"], setup["sd_set"], setup["sd_clear"],
-                    setup["sf_set"])
-    decisions = alarms.run(setup["start"], max(p["cycle"] for p in polls) + 1)
+
+    # An interval write ends the running interval without a decision, and
+    # the alarms keep their state into the next one.
+    last = max(p["cycle"] for p in polls) + 1
+    decisions = []
+    sd_states = {0}
+    for number, setup in enumerate(setups):
+        end = setups[number + 1]["start"] - 1 if number + 1 < len(setups) else last
+        alarms = Alarms(events, setup["interval"], setup["sd_set"], setup["sd_clear"],
+                        setup["sf_set"])
+        part = alarms.run(setup["start"], end, set(sd_states))
+        decisions.extend(part)
+        if part:
+            sd_states = part[-1][1]
     seen = {"SD": set(), "SF": set()}
     previous = 0
     for poll in polls:
