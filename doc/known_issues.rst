@@ -150,6 +150,6 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        side by side, then mutants 666 s). The ten minutes aimed at for lint,
        test and elab are not met, because the top-level receive tests take
        two to five minutes each and Verilator lint of the full design about
-       eight. ``inject`` (91 s), ``inject_stc`` (184 s), ``alarm_sd`` and
-       ``alarm_sf`` (206 s) were added after that run and lengthen
-       ``make test``.
+       eight. ``inject`` (91 s), ``inject_stc`` (184 s), ``alarm_sd``
+       (470 s) and ``alarm_sf`` (206 s), each timed with another run beside
+       it, were added after that run and lengthen ``make test``.

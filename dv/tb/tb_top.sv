@@ -846,7 +846,8 @@ module tb_top;
         #1 u_host_rx.ready_percent = 0;
         @(posedge clk);
         $fdisplay(results, "snapshot_take %0d", cycle);
-        check(rx_tvalid === 1'b1 && rx_tready === 1'b1, "flagged beat not taken in the setup phase");
+        check(rx_tvalid === 1'b1 && rx_tready === 1'b1,
+              "flagged beat not taken in the setup phase");
       end
     join_none
     log_counters("outage", CNT_CLEAR);
@@ -1505,10 +1506,10 @@ module tb_top;
     u_apb.read(REG_STATUS, data);
     check(u_apb.access_cycle == restart_cycle + 2,
           "the access after the RX restart was not in the first cycle after it");
-    check(data[STATUS_SD] == 1'b0 && data[STATUS_SF] == 1'b0,
-          $sformatf("STATUS 0x%0h after an RX soft reset still shows an alarm", data));
+    check(data[STATUS_SD] == 1'b0 && data[STATUS_SF] == 1'b0, $sformatf(
+          "STATUS 0x%0h after an RX soft reset still shows an alarm", data));
     reg_read(REG_INT_STATUS, data);
-    check((data & INT_ALARMS) == 0, $sformatf("INT_STATUS 0x%0h: the stop set an alarm cause", data));
+    check((data & INT_ALARMS) == 0, $sformatf("INT_STATUS 0x%0h: cause set by the stop", data));
 
     wait_cycles(200);
     u_line.stop_allowed <= 1'b1;
