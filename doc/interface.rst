@@ -912,8 +912,9 @@ cycle in which the receive direction starts, and a write to
 ``ALARM_INTERVAL`` ends the running interval without a decision and starts
 the next one in the cycle after its access phase.
 
-An interval collects the following counts of the events that reach the
-register block in its cycles:
+The events are registered before they are counted, so an interval
+collects the events that reach the register block from the cycle before its
+first cycle up to the cycle before its last. It keeps the following counts:
 
 - ``C``, the corrected bits, which are the increments of
   ``CNT_CORRECTED_ONES`` and ``CNT_CORRECTED_ZEROS`` (section 7.6);
