@@ -1617,7 +1617,7 @@ module tb_top;
       "inject_stc": test_inject_stc();
       "alarm_sd": test_alarm_sd();
       "alarm_sf": test_alarm_sf();
-      "stc_frames": test_stc_frames();
+      "stc_frames", "stc_random_init": test_stc_frames();
       "stc_backpressure": test_stc_backpressure();
       "stc_underrun": test_stc_underrun();
       "stc_reset_rst_n": test_stc_reset_rst_n();
