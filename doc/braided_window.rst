@@ -19,12 +19,12 @@ and the reads of every stage are spread over the four beats. Both lanes have
 the same arrays and the same schedule, and they complete block rows in the
 same beat.
 
-A stage reads its blocks into input registers over beats 0 to 3 and starts
-its engines when the last block has arrived. Results are held in result
-registers and written back in a fixed beat of a fixed later slot. Stage 3
-front decodes of block columns 3 to 7 hand their hard decisions to stage 4
-through registers, so stage 4 reads channel and extrinsic values only for
-block columns 0 to 2.
+Every stage reads all its blocks in one beat of the slot into input
+registers and presents them to its engines over the four beats that follow
+the capture. Results are held in result registers and written back in a
+fixed beat of a fixed later slot. Stage 3 front decodes of block columns 3
+to 7 hand their hard decisions to stage 4 through registers, so stage 4
+reads channel and extrinsic values only for block columns 0 to 2.
 
 All times are counted in beats, the accepted line beats after realignment.
 The window advances only on a beat, so a gap in ``i_line_rx_valid`` stretches
@@ -88,7 +88,7 @@ Array  Content per position                      Word    Banks per       Ring
 L      channel LLR, written on arrival           1280    2               62 rows
 BE     back extrinsic of stage ``t``, one        1280    2               18 rows
        region per stage                                                  per stage
-FE     front extrinsic, last soft front decode   1280    1               40 rows
+FE     front extrinsic, last soft front decode   1280    1               38 rows
 D      hard decision, then final decision        256     2               42 rows
 G      channel sign                              256     1               54 rows
 H      stage 3 front decision, registers         256     none            ``2C-4`` rows
@@ -103,16 +103,17 @@ stage 3 front extrinsic is not stored, and stage 3 writes no FE.
 3.2 Bank and address
 --------------------
 
-Block ``(R, C)`` of a lane is stored as given in the following table. The
-BE region of stage ``t`` is ``t - 1`` (0 to 2), and stage 4 reads region 2.
-H exists for ``C`` = 3 to 7 only.
+Block ``(R, C)`` of a lane is stored as given in the following table. In
+the BE row, ``t`` is the stage that owns the region, and the region is
+``t - 1`` (0 to 2). Stage 4 reads region 2 and therefore uses ``t`` = 3 for
+both bank and address. H exists for ``C`` = 3 to 7 only.
 
 =====  =======================  ======================================
 Array  Bank                     Address
 =====  =======================  ======================================
 L      ``(C, R mod 2)``         ``(R mod 62) div 2`` (0-30)
 BE     ``(C, (R + t) mod 2)``   ``9*(t-1) + (R mod 18) div 2`` (0-26)
-FE     ``C``                    ``R mod 40`` (0-39)
+FE     ``C``                    ``R mod 38`` (0-37)
 D      ``(C, R mod 2)``         ``(R mod 42) div 2`` (0-20)
 G      ``C``                    ``R mod 54`` (0-53)
 H      registers of ``C``       ``R mod (2C - 4)``
@@ -132,22 +133,22 @@ alone. Call ``P`` the bank of a pair whose index has the parity of ``s`` and
 given in the following table, bank by bank. Every bank has at most one access
 per beat for either parity of ``s``, because the table holds for both.
 
-=========  ====================  ====================  ====================  ====================
-Bank       Beat 0                Beat 1                Beat 2                Beat 3
-=========  ====================  ====================  ====================  ====================
-L ``P``    stage 4 read (C<3)    stage 2 back read     stage 3 back read     arrival write
-L ``Q``    stage 1 front read    stage 2 front read    stage 3 front read    --
-BE ``P``   stage 1 front read    stage 3 front read    stage 1 back write    stage 3 back write
-BE ``Q``   stage 2 front read    stage 4 read (C<3)    stage 2 back write    --
-FE         stage 1 front write   stage 2 back read     stage 2 front write   stage 3 back read
-                                 (C>=3), stage 4
-                                 read (C<3)
-D ``P``    stage 4 front write   stage 5 back read     stage 5 front write   egress read
-D ``Q``    stage 4 front read    stage 5 front read    stage 4 back write    stage 5 back write
-G          --                    --                    stage 3 front write   egress read
-                                                       (C>=3), stage 4
-                                                       write (C<3)
-=========  ====================  ====================  ====================  ====================
+==========  ====================  ====================  ====================  ====================
+Bank        Beat 0                Beat 1                Beat 2                Beat 3
+==========  ====================  ====================  ====================  ====================
+L ``P``     stage 4 read (C<3)    stage 2 back read     stage 3 back read     arrival write
+L ``Q``     stage 1 front read    stage 2 front read    stage 3 front read    --
+BE ``P``    stage 1 front read    stage 1 back write    stage 3 front read    stage 3 back write
+BE ``Q``    stage 4 read (C<3)    stage 2 front read    stage 2 back write    --
+FE, C<3     stage 4 read          stage 1 front write   stage 3 back read     stage 2 front write
+FE, C=3     stage 1 front write   stage 2 back read     --                    --
+FE, C>3     stage 1 front write   stage 2 back read     stage 3 back read     stage 2 front write
+D ``P``     stage 4 front write   stage 5 back read     stage 5 front write   egress read
+D ``Q``     stage 4 front read    stage 5 front read    stage 4 back write    stage 5 back write
+G           --                    --                    stage 3 front write   egress read
+                                                        (C>=3), stage 4
+                                                        write (C<3)
+==========  ====================  ====================  ====================  ====================
 
 The rows behind the table follow from the schedule of section 4. Back rows
 of the soft stages (``s``, ``s-20``, ``s-40``, ``s-60``) share the parity of
@@ -157,7 +158,9 @@ have odd row offsets, so a plain row parity would put six accesses in one
 bank. Adding the stage number to the row moves stage 2 to the other bank. In
 D a write lands three slots after its decode, so its row has the other
 parity than the read of the same decode, and the egress read of row
-``s-104`` takes the last free beat.
+``s-104`` takes the last free beat. The FE bank of column 3 would need five
+accesses, so stage 3 back takes that block from the stage 2 result
+registers (section 4.1), and stage 2 front never writes it.
 The checker of section 11 confirms the table on every beat of its run.
 
 4. Schedule
@@ -171,28 +174,30 @@ In slot ``s``, stage ``t`` decodes the 16 components of block row
 ``(X - 21 + 2C, C)`` for ``C`` = 0 to 7. The reads of slot ``s`` are given
 in the following table. Beats are counted from ``S(s)``.
 
-================  ==============================  =====  =======  ============
-Reader            Blocks                          Array  Beat     Columns
-================  ==============================  =====  =======  ============
-Stage 1 front     front blocks                    L, BE  0, 0     all
-Stage 2 back      ``(X, C)``                      L, FE  1, 1     all, 3 to 7
-Stage 2 front     front blocks                    L, BE  1, 0     all
-Stage 3 back      ``(X, C)``                      L, FE  2, 3     all
-Stage 3 front     front blocks                    L, BE  2, 1     all
-Stage 4 back      ``(X, C)``                      L, BE  0, 1, 1  0 to 2
-                                                  FE
-Stage 4 front     front blocks                    D      0        all
-Stage 5 back      ``(X, C)``                      D      1        all
-Stage 5 front     front blocks                    D      1        all
-Egress            ``(s - 104, C)``                D, G   3, 3     all
-================  ==============================  =====  =======  ============
+================  ==============================  ==========  =====  =================
+Reader            Blocks                          Array       Beat   Columns
+================  ==============================  ==========  =====  =================
+Stage 1 front     front blocks                    L, BE       0      all
+Stage 2 back      ``(X, C)``                      L, FE       1      all, 3 to 7
+Stage 2 front     front blocks                    L, BE       1      all
+Stage 3 back      ``(X, C)``                      L, FE       2      all, all but 3
+Stage 3 front     front blocks                    L, BE       2      all
+Stage 4 back      ``(X, C)``                      L, BE, FE   0      0 to 2
+Stage 4 front     front blocks                    D           0      all
+Stage 5 back      ``(X, C)``                      D           1      all
+Stage 5 front     front blocks                    D           1      all
+Egress            ``(s - 104, C)``                D, G        3      all
+================  ==============================  ==========  =====  =================
 
 Stage 1 back takes its channel values from the arrival row buffer, and its
 front extrinsics are zero. Reads that the rules of section 6 make zero are
 not issued: the FE read of stage 1 back and the FE read of stage 2 back for
 ``C`` = 0, 1 and 2. Stage 4 back takes the decisions of columns 3 to 7 from
-H. A stage with ``X < 0`` is idle, and reads of rows below 0 are replaced as
-section 8 gives.
+H. Stage 3 back takes the FE of column 3 from the front result of the stage
+2 decode of slot ``s - 5``, which is due to land in slot ``s`` and is still
+held in the stage 2 result registers. It is captured at the end of beat 3
+with the blocks read in beat 2. A stage with ``X < 0`` is idle, and reads of
+rows below 0 are replaced as section 8 gives.
 
 4.2 Where the writes land
 -------------------------
@@ -204,10 +209,11 @@ slot of its decode. The writes are given in the following table.
 Writer               Array   Block                        Slot   Beat    Columns
 ===================  ======  ===========================  =====  ======  ============
 Arrival              L       ``(s, C)``                   s      3       all
-Stage 1 back         BE      ``(X, C)``, region 0         s + 5  2       all
-Stage 1 front        FE      front blocks                 s + 5  0       all
+Stage 1 back         BE      ``(X, C)``, region 0         s + 5  1       all
+Stage 1 front        FE      front blocks                 s + 5  0       3 to 7
+Stage 1 front        FE      front blocks                 s + 5  1       0 to 2
 Stage 2 back         BE      ``(X, C)``, region 1         s + 5  2       all
-Stage 2 front        FE      front blocks                 s + 5  2       all
+Stage 2 front        FE      front blocks                 s + 5  3       all but 3
 Stage 3 back         BE      ``(X, C)``, region 2         s + 5  3       all
 Stage 3 front        G       front blocks                 s + 5  2       3 to 7
 Stage 3 front        H       front blocks                 s      21      3 to 7
@@ -229,33 +235,42 @@ and FE before they would land.
 5.1 Pipeline
 ------------
 
-Each stage presents its components to its four engines per lane in four
-batches of four, one component per engine and beat, from its input
-registers. A stage whose last read is in beat ``r`` presents batch ``k`` in
-beat ``r + 1 + k``, and the result of the last batch is captured at the end
-of beat ``r + 4 + LATENCY``. The beats of each stage are given in the
-following table.
+A stage reads all its blocks in one beat ``r`` of the slot, as given in
+section 4.1. The macro output arrives about 218 ps into beat
+``r + 1`` and drives only its bank select and the stage's input registers,
+which capture the block at the end of beat ``r + 1``. Each stage presents
+its components to its four engines per lane in four batches of four, one
+component per engine and beat. Batch ``k`` is selected from the input
+registers in beat ``r + 2 + k`` and enters the engine's first register at
+the end of that beat. ``LATENCY`` counts from that beat: the engine output
+of batch ``k`` is valid in beat ``r + 2 + k + LATENCY`` and is captured in
+the result registers at the end of it. The beats of each stage are given in
+the following table.
 
-=====  ===========  ==========  ==========  ===========  ==================
-Stage  Reads        Batches     Results     Writable     Round trip (beats)
-                                captured    from
-=====  ===========  ==========  ==========  ===========  ==================
-1      0            1 to 4      15 to 18    19           22 to 24
-2      0 to 1       2 to 5      16 to 19    20           22 to 24
-3      1 to 3       4 to 7      18 to 21    22           22 to 24
-4      0 to 1       2 to 5      8 to 11     12           14 to 16
-5      1            2 to 5      8 to 11     12           14 to 16
-=====  ===========  ==========  ==========  ===========  ==================
+=====  =====  ==========  ==========  ===========  ==================
+Stage  Read   Batches     Results     Writable     Round trip (beats)
+                          captured    from
+=====  =====  ==========  ==========  ===========  ==================
+1      0      2 to 5      16 to 19    20           21 to 23
+2      1      3 to 6      17 to 20    21           22 to 24
+3      2      4 to 7      18 to 21    22           21 to 23
+4      0      2 to 5      8 to 11     12           14 to 16
+5      1      3 to 6      9 to 12     13           14 to 16
+=====  =====  ==========  ==========  ===========  ==================
 
-Five slots are at least 20 beats, so a soft write in slot ``s + 5`` finds
-its results ready when its beat is at least the writable beat less 20, which
-is why stage 3 writes in beats 2 and 3 only. Three slots are at least 12
-beats, so every hard write in slot ``s + 3`` finds its results ready. The
-round trip is counted from the first read of a decode to its last write, and
-the limit is 25 beats. The start-up slots, in which a decode skips the reads
-of history rows, give round trips one beat shorter. An engine must have
-exactly the latency given, and a shorter engine is padded with beat-enabled
-delay registers.
+Five slots are at least 20 beats, so a soft write in beat ``b`` of slot
+``s + 5`` finds its results ready when ``20 + b`` is at least the writable
+beat. Three slots are at least 12 beats, so every hard write in slot
+``s + 3`` finds its results ready. The round trip is counted from the read of
+a decode to its last write, and the limit is 25 beats. A start-up decode
+that skips the reads of history rows can have a shorter one. An engine must
+have exactly the latency given, and a shorter engine is padded with
+beat-enabled delay registers.
+
+The input registers are loaded again at the end of beat ``r + 1`` of the next
+slot, which is no earlier than the beat of batch 3. This is why a stage reads
+all its blocks in the same beat: a block read one beat earlier than the
+others would be replaced before batch 3 in every 4-beat slot.
 
 Engine registers move only in a beat. The soft engine's pipeline runs on a
 clock gated by its beat enable (``yf_clk_gate``), because the enable would
@@ -264,16 +279,20 @@ register enables.
 
 The results of slot ``s + 1`` start to arrive before the writes of slot
 ``s`` have all taken place, so every stage has two sets of result registers
-used in turn. A macro is read again within the four batches of a stage, so
-every read block is captured in the stage's input registers in the beat after
-its read. The transposing select runs from the input registers to the engine
-input registers. The macro output (about 218 ps after the clock at the slow
-corner) therefore drives only the capture register and its bank select.
+used in turn by slot parity. The set of slot ``s`` is overwritten when batch
+0 of slot ``s + 2`` is captured, which leaves at least 0 beats for the stage
+2 front write and the stage 3 back bypass of section 4.1 and at least 1 beat
+for every other write.
 
 Stage 3 front forms the stage 4 decision of every front position of columns
 3 to 7 as ``L + E_back + E_out < 0``, from the channel and back values it
-read and the extrinsic its engine produced, and captures it in H with the
-result of its last batch. Stage 4 takes H from its first batch on.
+read and the extrinsic its engine produced. The decisions of batches 0 to 2
+wait in a staging register, and H is written at the end of beat 21 with the
+decisions of batch 3. Writing H per batch would overwrite an entry that
+stage 4 still reads at the frame boundary (for example row 229 in column 3,
+read by stage 4 in slot 289 until beat 1205 and overwritten by batch 0 of
+the stage 3 front decode of slot 286 at the end of beat 1204). Stage 4 takes
+H in its batch beats 2 to 5.
 
 5.2 Registers outside the RAMs
 ------------------------------
@@ -292,11 +311,16 @@ Soft results, stages 1 and 2         BE and FE blocks,        4 x 20,480
                                      two sets
 Soft results, stage 3                BE blocks, G of columns  2 x 11,520
                                      3 to 7, two sets
-Hard results, stage 4                D blocks, G of columns   2 x 4,864
-                                     0 to 2, two sets
-Hard results, stage 5                D blocks, two sets       2 x 4,096
+Hard results, stage 4                D blocks, G of columns   2 x 5,120
+                                     0 to 2, correction mask
+                                     of column 0, two sets
+Hard results, stage 5                D blocks, correction     2 x 4,352
+                                     mask of column 1, two
+                                     sets
 H                                    30 block rows            7,680
-Merge registers                      2 D blocks               512
+Stage 3 decision staging             batches 0 to 2,          960
+                                     columns 3 to 7
+Merge registers                      3 D blocks               768
 Arrival row buffer                   3 rows                   30,720
 ===================================  =======================  ==========
 
@@ -313,11 +337,13 @@ Parameter                 Value    Meaning
 ========================  =======  ===========================================
 ``WIN_LLR_ROWS``          62       L ring, rows
 ``WIN_BACK_ROWS``         18       BE ring per stage, rows
-``WIN_FRONT_ROWS``        40       FE ring, rows
+``WIN_FRONT_ROWS``        38       FE ring, rows
 ``WIN_HARD_ROWS``         42       D ring, rows
 ``WIN_SIGN_ROWS``         54       G ring, rows
 ``WIN_DECISION_ROWS``     2C-4     H ring of column ``C`` (3 to 7), rows
 ``WIN_ARRIVAL_BEAT``      3        beat of the arrival write
+``WIN_READ_TO_BATCH``     2        beats from a stage read to its batch 0
+``WIN_RESULT_SETS``       2        result register sets per stage
 ``WIN_SOFT_LANDING``      5        slots from decode to soft write
 ``WIN_HARD_LANDING``      3        slots from decode to hard write
 ``WIN_SOFT_LATENCY``      14       soft engine latency, beats
@@ -355,10 +381,12 @@ follows. A read made by a decode in slot ``s`` sees exactly these writes:
 Writes to one word are applied in the order of their decode slots. Every
 close pair of a write and a read of one block is an odd number of slots
 apart, so the rule gives the same values as a rule of 4 and 2 slots, which
-``test_window`` confirms on a noisy stream. Soft writes land in slot ``s + 5`` before the only reads of the same
-block in that slot (the FE of column 3 read by the next stage's back decode),
-and stage 4 front writes land in slot ``s + 3`` before stage 5 back reads the
-same block of column 2.
+``test_window`` confirms on a noisy stream. Two soft writes are due in the
+slot in which the same block is read, both for column 3. The stage 1 front
+FE lands in beat 0 before the stage 2 back read in beat 1, and the stage 2
+front FE is taken by stage 3 back from the result registers. Stage 4 front
+writes land in slot ``s + 3`` before stage 5 back reads the same block of
+column 2.
 
 The BE regions of the three stages are separate. A stage's front decode
 reads its own stage's region, which holds the value that the slot rule gives
@@ -402,8 +430,7 @@ have not changed since stage 3 front read them, so the decision that stage 3
 front places in H is the model's conversion. The H entry is written at the
 end of beat 21 counted from the start of slot ``X + 61 - 2C``, and it is read
 in beats 2 to 5 counted from the start of slot ``X + 60``, at least 5 slots
-later. For ``C`` <= 2 stage 4 reads L,
-BE and FE itself.
+(20 beats) later. For ``C`` <= 2 stage 4 reads L, BE and FE itself.
 
 7. Hard writes without a write mask
 ===================================
@@ -412,8 +439,9 @@ The macros have no write mask, so every D write stores a whole word, which is
 the writer's copy with its own corrected bits replaced. The copy is normally
 the writer's own read, because no other write reaches the block between that
 read and the write. The two exceptions are given in the following table. In
-both, the writer takes the whole word that the other stage wrote in the slot
-before and that was captured in a 256-bit merge register per lane.
+both, the writer takes the whole word that the other stage wrote for the
+decode of the slot before, captured in a 256-bit merge register when that
+write took place.
 
 ==========================  ========  =====================================
 Writer                      ``C``     Copy taken from
@@ -423,6 +451,18 @@ Stage 4 front, slot ``s``   0         stage 5 back D write of slot ``s-1``,
 Stage 5 back, slot ``s``    1         stage 4 front D write of slot ``s-1``,
                                       landed in beat 0 of slot ``s + 2``
 ==========================  ========  =====================================
+
+The stage 4 front copy is captured in beat 3 of slot ``s + 2`` and used in
+beat 0 of slot ``s + 3``, so one register serves. The stage 5 back copy is
+held from beat 0 of slot ``s + 2`` to beat 3 of slot ``s + 3``, and a new
+one is captured in every slot. Stage 5 back therefore has two merge
+registers, loaded and used in turn by the parity of the writer's slot.
+
+The merged word is the merge register with the writer's own corrected bits
+replaced by the writer's decisions. The result set of the merge block
+therefore keeps the correction mask of the word decoders beside the
+decisions. An XOR of the result, the merge word and the writer's own read
+would be wrong for a bit that both stages corrected.
 
 This gives exactly the masked write of interface section 9.7. Stage 4 back
 writes a new word (the decisions from H or from its conversion with its own
@@ -444,7 +484,8 @@ stage 5 corrects a column that stage 4 then rejects.
 
 A flush (loss of lock, loss of signal or ``CTRL.RX_SOFT_RESET``) clears the
 valid bits of every stage pipeline, the result and merge registers, H, the
-fail flags and the row counters. Every access that has not yet taken place is
+stage 3 decision staging, the fail flags, the syndrome accumulators of the
+final check and the row counters. Every access that has not yet taken place is
 cancelled, writes in flight included. RAM contents are not cleared. At the
 next lock, row 0 is the first row of the first frame, and slot 0 starts as
 in section 2.1.
@@ -474,8 +515,8 @@ The window keeps one fail flag per row and lane in registers. The flag of row
 ``R`` is set when a stage 5 decode fails for a component ``(R, r)`` (slot
 ``R + 80``) or for a component ``(R + 21 - 2C, r)``, ``C`` = 0 to 7, which
 holds bits of row ``R`` as front bits (slots ``R + 87`` to ``R + 101``). A
-stage 5 outcome is valid at the end of beat 11 of its slot and is applied in
-beat 12. The flag of row ``R`` is complete after beat 12 of slot ``R + 101``
+stage 5 outcome is valid at the end of beat 12 of its slot and is applied in
+beat 13. The flag of row ``R`` is complete after beat 13 of slot ``R + 101``
 and is handed to egress with the D read in beat 3 of slot ``R + 104``. Flags
 of rows ``s - 104`` to ``s - 80`` are live in slot ``s``, so 25 flags per
 lane are kept. Components whose rows are history contribute nothing.
@@ -493,7 +534,10 @@ or parity fails, and its back row ``R`` is flagged in the same read, because
 back bits are the last to change. History rows contribute zero. The number
 of such failures of the row pair is handed to egress with the row
 (``o_row_uncorrectable``), and 22 block rows of 16 accumulators per lane are
-live.
+live. The entry of row ``R`` is cleared in the read that completes it, so
+that row ``R + 22`` starts from zero, and every entry is cleared by a flush.
+Without the flush an entry left by the old lock would be added to a row of
+the new one.
 
 The fail flag handed to egress is the flag above, or the final check, or the
 row index rule: every row ``R`` below 21 of a lock is flagged.
@@ -549,14 +593,14 @@ Array    Banks   Macros   Words used      Area (um2)    Accesses per
 =======  ======  =======  ==============  ============  =================
 L        16      80       2480 / 5120     121,393       0.771
 BE       16      80       2160 / 5120     121,393       0.771
-FE       8       40       1600 / 2560     60,696        0.968
+FE       8       40       1520 / 2560     60,696        0.908
 D        16      16       336 / 1024      24,279        0.968
 G        8       8        432 / 512       12,139        0.484
-Total    64      224      7008 / 14336    339,900       0.810
+Total    64      224      6928 / 14336    339,900       0.800
 =======  ======  =======  ==============  ============  =================
 
-Both lanes use 448 macros with an area of 679,800 um2 (0.680 mm2), 49
-percent of their words and 81 percent of their beats. Every bank has at most
+Both lanes use 448 macros with an area of 679,800 um2 (0.680 mm2), 48
+percent of their words and 80 percent of their beats. Every bank has at most
 four accesses in a slot. The two L banks of a column and the two BE banks
 each hold half of a ring, so they fill about half their words. A smaller
 soft macro would fill better but give fewer bits per access, and the
@@ -596,13 +640,20 @@ ring            rows sharing a word never overlap in time, across the
                 flush included
 pipeline        every write finds its results ready, round trips at most
                 25 beats
+registers       every input register, result set, merge register, the
+                stage 3 decision staging and the arrival row buffer is
+                loaded before its first use and not loaded again before
+                its last, and the smallest margin of each is printed
 ==============  =========================================================
 
 The broken copies move the arrival write into a read beat, write the stage 1
 FE after the stage 2 read, land soft writes one slot early and a stage 4
 front write in slot ``s + 2``, put all BE regions on plain row parity,
-shorten the L, FE, D, G and H rings, drop either merge, widen
-either visibility, and read egress one slot early.
+shorten the L, FE, D, G and H rings, drop either merge, give stage 5 back one
+merge register, read the column 3 FE of stage 3 back from its bank, give
+stage 1 one result set, present batch 0 one beat early or one beat late,
+swap the stage 2 front and stage 4 BE reads, keep two arrival rows, write H
+per batch, widen either visibility, and read egress one slot early.
 
 The checker does not model data values, engine contents, the second lane
 (which has the same schedule), cycles between beats, the ingress and egress

@@ -55,29 +55,34 @@ AGENTS = {
 }
 
 # reads: (agent, array) -> (beat, columns)
-LOW = range(0, 3)
-HIGH = range(3, COLUMNS)
-ALL = range(COLUMNS)
+LOW = (0, 1, 2)
+HIGH = (3, 4, 5, 6, 7)
+LATE = (4, 5, 6, 7)
+ALL = tuple(range(COLUMNS))
 READS = {
     ("s1f", "L"): (0, ALL), ("s1f", "BE"): (0, ALL),
     ("s2b", "L"): (1, ALL), ("s2b", "FE"): (1, HIGH),
-    ("s2f", "L"): (1, ALL), ("s2f", "BE"): (0, ALL),
-    ("s3b", "L"): (2, ALL), ("s3b", "FE"): (3, ALL),
-    ("s3f", "L"): (2, ALL), ("s3f", "BE"): (1, ALL),
-    ("s4b", "L"): (0, LOW), ("s4b", "BE"): (1, LOW), ("s4b", "FE"): (1, LOW),
+    ("s2f", "L"): (1, ALL), ("s2f", "BE"): (1, ALL),
+    ("s3b", "L"): (2, ALL), ("s3b", "FE"): (2, LOW + LATE),
+    ("s3f", "L"): (2, ALL), ("s3f", "BE"): (2, ALL),
+    ("s4b", "L"): (0, LOW), ("s4b", "BE"): (0, LOW), ("s4b", "FE"): (0, LOW),
     ("s4f", "D"): (0, ALL),
     ("s5b", "D"): (1, ALL), ("s5f", "D"): (1, ALL),
 }
 
-# writes: (agent, array) -> (slots after the decode slot, beat, columns)
+# writes: (agent, array) -> ((slots after the decode slot, beat, columns), ...)
 WRITES = {
-    ("s1b", "BE"): (5, 2, ALL), ("s1f", "FE"): (5, 0, ALL),
-    ("s2b", "BE"): (5, 2, ALL), ("s2f", "FE"): (5, 2, ALL),
-    ("s3b", "BE"): (5, 3, ALL), ("s3f", "G"): (5, 2, HIGH),
-    ("s4b", "D"): (3, 2, ALL), ("s4b", "G"): (3, 2, LOW),
-    ("s4f", "D"): (3, 0, ALL),
-    ("s5b", "D"): (3, 3, ALL), ("s5f", "D"): (3, 2, ALL),
+    ("s1b", "BE"): ((5, 1, ALL),), ("s1f", "FE"): ((5, 0, HIGH), (5, 1, LOW)),
+    ("s2b", "BE"): ((5, 2, ALL),), ("s2f", "FE"): ((5, 3, LOW + LATE),),
+    ("s3b", "BE"): ((5, 3, ALL),), ("s3f", "G"): ((5, 2, HIGH),),
+    ("s4b", "D"): ((3, 2, ALL),), ("s4b", "G"): ((3, 2, LOW),),
+    ("s4f", "D"): ((3, 0, ALL),),
+    ("s5b", "D"): ((3, 3, ALL),), ("s5f", "D"): ((3, 2, ALL),),
 }
+
+# Stage 3 back takes the stage 2 front extrinsic of column 3 from the stage 2
+# result registers in the slot in which it lands, and it is never written.
+BYPASS = {("s3b", "FE"): ("s2f", 5, (3,))}
 
 # reads that the slot rule makes zero are not issued
 ZERO_READS = {("s1b", "FE"): ALL, ("s2b", "FE"): LOW}
@@ -95,18 +100,24 @@ class Schedule:
     egress_beat: int = 3
     llr_rows: int = 62
     back_rows: int = 18
-    front_rows: int = 40
+    front_rows: int = 38
     hard_rows: int = 42
     sign_rows: int = 54
     decision_depth: int = -4
     back_by_stage: bool = True
     batches: int = 4
+    batch_offset: int = 2
     soft_latency: int = 14
     hard_latency: int = 6
     soft_visible: int = 5
     hard_visible: int = 3
     merge_s4_front: bool = True
     merge_s5_back: bool = True
+    bypass: bool = True
+    result_sets: tuple = (2, 2, 2, 2, 2)
+    merge_registers: tuple = (1, 2)
+    arrival_rows: int = 3
+    decision_per_batch: bool = False
 
     def read(self, agent, array):
         return dict(self.reads).get((agent, array))
@@ -120,9 +131,17 @@ class Schedule:
     def last_read(self, stage):
         return max(beat for (agent, _), (beat, _) in self.reads if AGENTS[agent][0] == stage)
 
+    def batch_beat(self, stage, batch):
+        """Beat in which a batch is selected from the input registers into the engines."""
+        return self.last_read(stage) + self.batch_offset + batch
+
+    def capture(self, stage, batch):
+        """Beat at whose end the result of a batch is captured."""
+        return self.batch_beat(stage, batch) + self.latency(stage)
+
     def ready(self, stage):
         """Beat after the slot start from which the results of a decode can be written."""
-        return self.last_read(stage) + self.batches + self.latency(stage) + 1
+        return self.capture(stage, self.batches - 1) + 1
 
     def decision_rows(self, column):
         return 2 * column + self.decision_depth
@@ -239,31 +258,56 @@ def generate(schedule, epoch, frame_start, slots, cut_beat):
                     substituted.append(Access(None, epoch, array, agent_row(agent, slot, column),
                                               column, False, agent, slot, stage))
 
-            for (agent, array), (lag, beat, columns) in schedule.writes:
+            for (agent, array), spans in schedule.writes:
                 stage = AGENTS[agent][0]
-                if column not in columns or slot - STAGE_LAG * (stage - 1) < 0:
+                if slot - STAGE_LAG * (stage - 1) < 0:
                     continue
-                merge = None
-                if agent == "s4f" and column == 0 and schedule.merge_s4_front:
-                    merge = ("s5b", slot - 1)
-                if agent == "s5b" and column == 1 and schedule.merge_s5_back:
-                    merge = ("s4f", slot - 1)
-                add(array, starts[slot + lag] + beat, agent_row(agent, slot, column), column, True,
-                    agent, slot, merge)
+                for lag, beat, columns in spans:
+                    if column not in columns:
+                        continue
+                    merge = None
+                    if agent == "s4f" and column == 0 and schedule.merge_s4_front:
+                        merge = ("s5b", slot - 1)
+                    if agent == "s5b" and column == 1 and schedule.merge_s5_back:
+                        merge = ("s4f", slot - 1)
+                    add(array, starts[slot + lag] + beat, agent_row(agent, slot, column), column,
+                        True, agent, slot, merge)
+
+            # the bypassed extrinsic: never written, taken from the result registers
+            for (agent, array), (writer, lag, columns) in BYPASS.items():
+                if column not in columns:
+                    continue
+                beat = dict(schedule.reads).get((agent, array), (2, ()))[0]
+                if not schedule.bypass:
+                    if slot - STAGE_LAG * (AGENTS[writer][0] - 1) >= 0:
+                        add(array, starts[slot + lag] + 3, agent_row(writer, slot, column),
+                            column, True, writer, slot)
+                    if slot - STAGE_LAG * (AGENTS[agent][0] - 1) >= 0:
+                        add(array, start + beat, agent_row(agent, slot, column), column, False,
+                            agent, slot)
+                    continue
+                if slot - STAGE_LAG * (AGENTS[writer][0] - 1) >= 0:
+                    add(array, starts[slot + lag] + beat, agent_row(writer, slot, column),
+                        column, True, writer, slot, virtual=True)
+                if slot - STAGE_LAG * (AGENTS[agent][0] - 1) >= 0:
+                    add(array, start + beat, agent_row(agent, slot, column), column, False,
+                        agent, slot, merge=(writer, slot - lag), virtual=True)
 
             # stage 3 front hands its decisions to stage 4 through registers
             if column in HIGH and slot - 40 >= 0:
                 row = agent_row("s3f", slot, column)
+                if schedule.decision_per_batch:
+                    add("H", start + schedule.capture(3, 0), row, column, True, "s3f", slot)
                 add("H", start + schedule.ready(3) - 1, row, column, True, "s3f", slot)
                 # the model's front extrinsic of stage 3, seen only by the conversion
                 add("FE", start + schedule.ready(3) - 1, row, column, True, "s3f", slot,
                     virtual=True)
             if column in HIGH and slot - 60 >= 0:
                 row = slot - 60
-                first = start + schedule.last_read(4) + 1
+                first = start + schedule.batch_beat(4, 0)
                 add("H", first, row, column, False, "s4b", slot)
-                add("H", first + schedule.batches - 1, row, column, False, "s4b", slot,
-                    virtual=True)
+                add("H", start + schedule.batch_beat(4, schedule.batches - 1), row, column,
+                    False, "s4b", slot, virtual=True)
                 for array in SOFT:
                     add(array, first, row, column, False, "s4b", slot, virtual=True)
 
@@ -421,6 +465,20 @@ def check_visibility(schedule, accesses, substituted, tags, result):
                         f"row {access.row} column {access.column}: RAM gives {actual}, "
                         f"rule gives {expected}")
         result.count("reads checked")
+
+    # reads taken from another stage's result registers
+    for access in accesses:
+        if access.write or not access.virtual or access.merge is None:
+            continue
+        writer, slot = access.merge
+        writes = log.get((access.epoch, access.array, access.row, access.column), [])
+        source = [write for write in writes if write.agent == writer and write.slot == slot]
+        expected = expected_value(schedule, log, access)
+        if not source or writer_id(source[0]) != expected:
+            result.fail("visibility", f"{access.agent} slot {access.slot} takes {access.array} "
+                        f"row {access.row} column {access.column} from {writer} slot {slot}, "
+                        f"rule gives {expected}")
+        result.count("result register reads checked")
 
     for access in substituted:
         if access.row < 0:
@@ -581,6 +639,121 @@ def check_pipeline(schedule, accesses, starts, result):
         result.counts[f"{kind} round trip (beats)"] = f"{min(values)} to {max(values)}"
 
 
+def check_registers(schedule, accesses, starts, result):
+    """Every register is loaded before its first use and kept until its last."""
+    margins = defaultdict(lambda: 1 << 30)
+
+    def hold(kind, loaded, first_use, last_use, reloaded, where):
+        """Loaded at the end of beat `loaded`, used in beats up to `last_use` and loaded
+        again at the end of beat `reloaded` (None if never)."""
+        if loaded >= first_use:
+            result.fail("registers", f"{kind} {where} used in beat {first_use} before it is "
+                        f"loaded at the end of beat {loaded}")
+        if reloaded is not None:
+            margins[kind] = min(margins[kind], reloaded - last_use)
+            if reloaded < last_use:
+                result.fail("registers", f"{kind} {where} loaded again at the end of beat "
+                            f"{reloaded} before its use in beat {last_use}")
+        result.count("register lifetimes checked")
+
+    decodes = defaultdict(lambda: defaultdict(list))
+    for access in accesses:
+        if access.agent in ("arrival", "egress") or access.array == "H":
+            continue
+        if access.virtual and access.merge is None and not access.write:
+            continue
+        if access.virtual and access.write and access.array == "FE" and access.agent == "s3f":
+            continue
+        decodes[(access.epoch, access.stage)][access.slot].append(access)
+
+    # result register reads of another stage, in the beat of their capture
+    bypass = defaultdict(list)
+    for access in accesses:
+        if access.virtual and not access.write and access.merge is not None:
+            writer, slot = access.merge
+            bypass[(access.epoch, AGENTS[writer][0], slot)].append(access.beat + 1)
+
+    for (epoch, stage), slots in decodes.items():
+        bounds = starts[epoch]
+        sets = schedule.result_sets[stage - 1]
+        last_batch = schedule.batches - 1
+        for slot, group in slots.items():
+            start = bounds[slot]
+            reads = [access for access in group if not access.write]
+            writes = [access for access in group if access.write]
+
+            # input registers, one per reader and array
+            later = slots.get(slot + 1)
+            for access in reads:
+                beat = access.beat - start
+                loaded = access.beat + 1
+                reloaded = None
+                if later is not None and slot + 1 < len(bounds):
+                    reloaded = bounds[slot + 1] + beat + 1
+                hold(f"stage {stage} input", loaded, start + schedule.batch_beat(stage, 0),
+                     start + schedule.batch_beat(stage, last_batch), reloaded,
+                     f"{access.agent} {access.array} slot {slot}")
+
+            # result sets used in turn
+            reloaded = None
+            if slots.get(slot + sets) is not None:
+                reloaded = bounds[slot + sets] + schedule.capture(stage, 0)
+            uses = [access.beat for access in writes]
+            uses += bypass.get((epoch, stage, slot), [])
+            if uses:
+                hold(f"stage {stage} results", start + schedule.capture(stage, last_batch),
+                     min(uses), max(uses), reloaded, f"slot {slot}")
+
+    # merge registers, used in turn by slot
+    for (epoch, stage), slots in decodes.items():
+        if stage not in (4, 5):
+            continue
+        for slot, group in slots.items():
+            for access in group:
+                if not access.write or access.merge is None or access.array != "D":
+                    continue
+                writer, source = access.merge
+                count = schedule.merge_registers[0 if access.agent == "s4f" else 1]
+                captured = [a for a in decodes[(epoch, AGENTS[writer][0])].get(source, [])
+                            if a.write and a.agent == writer and a.array == "D"
+                            and a.column == access.column]
+                after = [a for a in decodes[(epoch, AGENTS[writer][0])].get(source + count, [])
+                         if a.write and a.agent == writer and a.array == "D"
+                         and a.column == access.column]
+                if not captured:
+                    continue
+                hold(f"{access.agent} merge", captured[0].beat, access.beat, access.beat,
+                     after[0].beat if after else None, f"slot {slot}")
+
+    # stage 3 front decisions of batches before the last wait for the H write
+    for (epoch, stage), slots in decodes.items():
+        if stage != 3:
+            continue
+        bounds = starts[epoch]
+        for slot in slots:
+            start = bounds[slot]
+            reloaded = None
+            if slots.get(slot + 1) is not None:
+                reloaded = bounds[slot + 1] + schedule.capture(3, 0)
+            hold("stage 3 decision staging", start + schedule.capture(3, schedule.batches - 2),
+                 start + schedule.capture(3, schedule.batches - 1),
+                 start + schedule.capture(3, schedule.batches - 1), reloaded, f"slot {slot}")
+
+    # arrival row buffers: a row is complete at the end of the beat before its slot
+    for epoch, bounds in starts.items():
+        slots = sorted({a.slot for a in accesses if a.epoch == epoch and a.agent == "arrival"})
+        for slot in slots:
+            if slot + schedule.arrival_rows - 1 >= len(bounds):
+                continue
+            last = bounds[slot] + max(schedule.arrival_beat, schedule.batch_beat(1, 3))
+            reloaded = bounds[slot + schedule.arrival_rows - 1] - 1
+            hold("arrival row", bounds[slot] - 1, bounds[slot] + schedule.batch_beat(1, 0),
+                 last, reloaded, f"row {slot}")
+
+    for kind, margin in sorted(margins.items()):
+        result.counts[f"margin, {kind} (beats)"] = margin
+
+
 # =============================================================================
 # Load and storage
 # =============================================================================
@@ -694,6 +867,7 @@ def run(schedule, frames, flush_phase, gap):
     check_within_stage(accesses, result)
     check_rings(accesses, result)
     check_pipeline(schedule, accesses, starts, result)
+    check_registers(schedule, accesses, starts, result)
     window = (120, frames * FRAME_ROWS)
     return result, table, storage(schedule, accesses, starts, window), \
         busiest(accesses, starts, window)
@@ -741,21 +915,32 @@ def mutants():
     return {
         "arrival write in beat 1": dict(arrival_beat=1),
         "stage 1 front extrinsic written after stage 2 reads it":
-            dict(writes=moved(base.writes, ("s1f", "FE"), (5, 1, ALL)),
+            dict(writes=moved(base.writes, ("s1f", "FE"), ((5, 1, ALL),)),
                  reads=moved(base.reads, ("s2b", "FE"), (0, HIGH))),
         "soft writes one slot early":
-            dict(writes=tuple((key, (4, beat, columns) if lag == 5 else (lag, beat, columns))
-                              for key, (lag, beat, columns) in base.writes)),
+            dict(writes=tuple((key, tuple((4 if lag == 5 else lag, beat, columns)
+                                          for lag, beat, columns in spans))
+                              for key, spans in base.writes)),
         "stage 4 front write in slot s + 2":
-            dict(writes=moved(base.writes, ("s4f", "D"), (2, 3, ALL))),
+            dict(writes=moved(base.writes, ("s4f", "D"), ((2, 3, ALL),))),
         "back extrinsics of all stages in one bank class": dict(back_by_stage=False),
         "channel ring of 60 rows": dict(llr_rows=60),
-        "front extrinsic ring of 38 rows": dict(front_rows=38),
+        "front extrinsic ring of 37 rows": dict(front_rows=37),
         "hard ring of 40 rows": dict(hard_rows=40),
         "sign ring of 52 rows": dict(sign_rows=52),
         "decision registers one row short": dict(decision_depth=-5),
         "stage 4 front without merge": dict(merge_s4_front=False),
         "stage 5 back without merge": dict(merge_s5_back=False),
+        "stage 5 back merge in one register": dict(merge_registers=(1, 1)),
+        "stage 3 back reads the column 3 extrinsic from its bank": dict(bypass=False),
+        "stage 1 with one result set": dict(result_sets=(1, 2, 2, 2, 2)),
+        "batch 0 two beats after the read": dict(batch_offset=1),
+        "batch 0 four beats after the read": dict(batch_offset=3),
+        "stage 2 front and stage 4 back extrinsic reads swapped":
+            dict(reads=moved(moved(base.reads, ("s2f", "BE"), (0, ALL)),
+                             ("s4b", "BE"), (1, LOW))),
+        "two arrival row buffers": dict(arrival_rows=2),
+        "decisions written to H per batch": dict(decision_per_batch=True),
         "hard visibility of 4 slots": dict(hard_visible=4),
         "soft visibility of 6 slots": dict(soft_visible=6),
         "egress one slot early": dict(egress_slots=103),
