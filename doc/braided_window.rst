@@ -286,7 +286,10 @@ for every other write.
 
 Stage 3 front forms the stage 4 decision of every front position of columns
 3 to 7 as ``L + E_back + E_out < 0``, from the channel and back values it
-read and the extrinsic its engine produced. The decisions of batches 0 to 2
+read and the extrinsic its engine produced. The soft engine does not return
+its inputs, so the 6-bit sum ``L + E_back`` of these 80 positions of every
+component follows the batch through a delay line of ``LATENCY`` beats. The
+decisions of batches 0 to 2
 wait in a staging register, and H is written at the end of beat 21 with the
 decisions of batch 3. Writing H per batch would overwrite an entry that
 stage 4 still reads at the frame boundary (for example row 229 in column 3,
@@ -318,6 +321,8 @@ Hard results, stage 5                D blocks, correction     2 x 4,352
                                      mask of column 1, two
                                      sets
 H                                    30 block rows            7,680
+Stage 3 decision sums                14 beats of 4 x 80       26,880
+                                     6-bit sums
 Stage 3 decision staging             batches 0 to 2,          960
                                      columns 3 to 7
 Merge registers                      3 D blocks               768
