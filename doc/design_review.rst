@@ -189,3 +189,94 @@ the register move held in every case that was worked.
        skips them.
      - ``rx_mode_switch`` places its changes away from a FAW, so the case is
        not reached by a test.
+
+3. Review of the window on macros
+=================================
+
+The banking and beat schedule that put the braided window on the platform's
+one-port macros were reviewed in the window document, before its RTL, by a
+reader who had no part in them and had only the requirements and that
+document. The reader rebuilt every access of the document and replayed it by
+beat over three frames, with flushes at every beat offset of five slots and
+relocks after gaps of 0 to 50 beats. Bank use, ring depths, the slot rule and
+flush and relock held in every case. The findings are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 15
+     - The merge copy that stage 5 back takes for block column 1 was held in
+       one register from beat 0 of slot ``s+2`` to beat 3 of slot ``s+3``,
+       but a new copy is captured in every slot. In slot 83 stage 5 back of
+       row 0 stored row 1's decisions.
+     - serious
+     - Stage 5 back keeps two merge registers, used in turn by the parity of
+       the writer's slot.
+     - ``make schedule`` checks every merge register lifetime, and a broken
+       variant with one register must fail its self-test.
+   * - 16
+     - At the frame boundary (slots 286 to 288 of 4, 5 and 5 beats) the
+       stage 1 BE write of row 284 landed one beat after the result set
+       it used had been loaded with row 286.
+     - serious
+     - Every stage reads in one beat and presents its batches from two beats
+       after the read. The stage 1 back BE write moved to beat 1.
+     - ``make schedule`` checks every result set lifetime over four frames
+       and a flush.
+   * - 17
+     - In every 4-beat slot the stage 3 BE front input was loaded for the
+       next slot before batch 3 of the current one had been presented.
+     - serious
+     - As row 16. The input registers are loaded again no earlier than the
+       beat of batch 3.
+     - ``make schedule`` checks every input register lifetime.
+   * - 18
+     - The document presented batch 0 one beat after a read, but also
+       captured each block one beat after its read, so several margins were
+       one beat short.
+     - minor
+     - The document states that ``LATENCY`` counts from the beat in which a
+       batch is selected from the input registers, two beats after the read.
+     - ``make schedule`` takes the same values.
+   * - 19
+     - H was written once at beat 21, with no register for batches 0 to 2.
+       Writing it per batch overwrote an entry that stage 4 still read at the
+       frame boundary (row 229 of column 3).
+     - minor
+     - A staging register of 960 bits per lane holds batches 0 to 2.
+     - ``make schedule`` checks the staging and H lifetimes.
+   * - 20
+     - The merged word needs the writer's correction mask. An XOR of the
+       result, the merge word and the writer's read is wrong for a bit that
+       both stages corrected.
+     - minor
+     - The result set of the merge block keeps the correction mask.
+     - ``make schedule`` compares every D word with the masked write in slot
+       order. The directed decoder case ``brd_dec_overwrite`` corrects one
+       bit in both stages.
+   * - 21
+     - A flush did not clear the syndrome accumulators of the final check,
+       so entry 21 could carry a sum of the old lock into row 21.
+     - minor
+     - A flush clears every accumulator, and an entry is cleared by the read
+       that completes it.
+     - ``brd_dec_relock`` and ``rx_recovery_slip`` compare the row flags and
+       counts after a relock with the model.
+   * - 22
+     - The BE bank of stage 4 was ambiguous, and stage 4 as ``t`` = 4 would
+       clash with the stage 3 front read.
+     - minor
+     - ``t`` is the stage that owns the region, so stage 4 uses ``t`` = 3.
+     - ``make schedule``.
+   * - 23
+     - The register table did not match the fixes.
+     - minor
+     - Updated.
+     - None needed.
