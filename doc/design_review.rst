@@ -259,8 +259,8 @@ table.
      - minor
      - The result set of the merge block keeps the correction mask.
      - ``make schedule`` compares every D word with the masked write in slot
-       order. The directed decoder case ``brd_dec_overwrite`` corrects one
-       bit in both stages.
+       order. The directed decoder case ``brd_dec_overwrite`` fails when a
+       hard write restores bits that the other hard stage corrected.
    * - 21
      - A flush did not clear the syndrome accumulators of the final check,
        so entry 21 could carry a sum of the old lock into row 21.
