@@ -40,8 +40,8 @@ module tb_yf_bch_hd_stc;
   // ===========================================================================
   // Vectors
   // ===========================================================================
-  vector_t             vectors             [MAX_VECTORS];
-  logic        [N-1:0] check_rows          [ CHECK_ROWS];
+  vector_t             vectors          [MAX_VECTORS];
+  logic        [N-1:0] check_rows       [ CHECK_ROWS];
   int unsigned         vector_count = 0;
   int unsigned         latency = 0;
   string               vector_dir = ".";
@@ -172,7 +172,7 @@ module tb_yf_bch_hd_stc;
   // The first quarter of the vectors runs back to back, the rest with random
   // stalls of i_enable and gaps of i_valid. A reset in mid-traffic drops
   // the words in flight, which are counted as lost and not compared.
-  pending_t    pending          [$];
+  pending_t    pending             [$];
   int unsigned next_index = 0;
   longint      enabled_edges = 0;
   int unsigned compared = 0;

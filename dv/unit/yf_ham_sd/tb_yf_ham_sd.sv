@@ -36,7 +36,7 @@ module tb_yf_ham_sd;
   // ===========================================================================
   // Vectors
   // ===========================================================================
-  vector_t     vectors      [MAX_VECTORS];
+  vector_t     vectors          [MAX_VECTORS];
   int unsigned vector_count = 0;
   int unsigned latency = 0;
   string       vector_dir = ".";
@@ -73,12 +73,12 @@ module tb_yf_ham_sd;
   // ===========================================================================
   // Decoder
   // ===========================================================================
-  logic                                        enable;
-  logic [HAM_WORDS-1:0]                        valid;
+  logic                                       enable;
+  logic [HAM_WORDS-1:0]                       valid;
   logic [HAM_WORDS-1:0][HAM_N-1:0][LLR_W-1:0] llr;
-  logic [HAM_WORDS-1:0]                        out_valid;
-  logic [HAM_WORDS-1:0][HAM_N-1:0]             out_word;
-  logic [HAM_WORDS-1:0]                        out_fail;
+  logic [HAM_WORDS-1:0]                       out_valid;
+  logic [HAM_WORDS-1:0][HAM_N-1:0]            out_word;
+  logic [HAM_WORDS-1:0]                       out_fail;
 
   yf_ham_sd u_dut (
       .i_clk   (clk),
@@ -123,7 +123,7 @@ module tb_yf_ham_sd;
   // enabled edge e + latency. The first quarter of the vectors runs with all
   // slots valid and no stall, the rest with random masks and stalls. A
   // reset in mid-traffic drops the words in flight.
-  slot_t       taken         [RING];
+  slot_t       taken               [RING];
   longint      enabled_edges = 0;
   int unsigned next_index = 0;
   int unsigned compared = 0;
@@ -135,11 +135,13 @@ module tb_yf_ham_sd;
   bit          reset_done = 1'b0;
 
   initial begin
-    slot_t                slot_entry;
-    logic [HAM_WORDS-1:0] expected_valid;
-    logic [HAM_WORDS-1:0] mask;
-    bit                   full_rate;
-    int unsigned          fill;
+    slot_t                       slot_entry;
+    logic        [HAM_WORDS-1:0] expected_valid;
+    logic        [HAM_WORDS-1:0] mask;
+    bit                          full_rate;
+    int unsigned                 fill;
+    longint                      first_edge;
+    longint                      expected_slot;
 
     enable = 1'b0;
     valid  = '0;
@@ -154,8 +156,8 @@ module tb_yf_ham_sd;
     forever begin
       @(posedge clk);
       if (!rst_n) begin
-        for (longint e = (enabled_edges > latency) ? enabled_edges - latency : 0;
-             e < enabled_edges; e++) begin
+        first_edge = (enabled_edges > latency) ? enabled_edges - latency : 0;
+        for (longint e = first_edge; e < enabled_edges; e++) begin
           lost += $countones(taken[e%RING].valid);
         end
         enable <= 1'b0;
@@ -165,14 +167,15 @@ module tb_yf_ham_sd;
       end
 
       if (enable) begin
-        expected_valid = (enabled_edges >= latency) ? taken[(enabled_edges-latency)%RING].valid : '0;
+        expected_slot  = (enabled_edges - latency) % RING;
+        expected_valid = (enabled_edges >= latency) ? taken[expected_slot].valid : '0;
         if ($isunknown(out_valid) || out_valid != expected_valid) begin
           $error("edge %0d: o_valid %b, expected %b", enabled_edges, out_valid, expected_valid);
           errors++;
         end else begin
           for (int unsigned s = 0; s < HAM_WORDS; s++) begin
             if (expected_valid[s]) begin
-              errors += check(s, taken[(enabled_edges-latency)%RING].index[s]);
+              errors += check(s, taken[expected_slot].index[s]);
               compared++;
             end
           end
@@ -199,7 +202,9 @@ module tb_yf_ham_sd;
       mask = '0;
       fill = 0;
       for (int unsigned s = 0; s < HAM_WORDS; s++) begin
-        if (next_index + fill < vector_count && (full_rate || $urandom_range(99) < slot_percent)) begin
+        if (next_index + fill < vector_count && (full_rate || $urandom_range(
+                99
+            ) < slot_percent)) begin
           mask[s] = 1'b1;
           llr[s] <= vectors[next_index+fill].llr;
           fill++;
