@@ -103,6 +103,8 @@ module tb_yf_stc_enc;
   // ===========================================================================
   // Input side
   // ===========================================================================
+  // Valid stays high from one row pair to the next unless a gap is drawn,
+  // so that no cycle gets two assignments to it.
   task automatic send_pair(input logic [PAIR_INFO_W-1:0] value, input int unsigned index);
     int unsigned place = index % PAIRS_PER_BLOCK;
     burst = index > 0 && (place < BURST_REACH || place >= PAIRS_PER_BLOCK - BURST_REACH);
@@ -116,7 +118,6 @@ module tb_yf_stc_enc;
     info_valid <= 1'b1;
     info       <= value;
     do @(posedge clk); while (info_ready !== 1'b1);
-    info_valid <= 1'b0;
   endtask
 
   task automatic stop_encoder(input int unsigned cycles);
@@ -169,6 +170,7 @@ module tb_yf_stc_enc;
     @(posedge clk);
     run <= 1'b1;
     for (int index = 0; index < sent; index++) send_pair(pairs[index], index);
+    info_valid <= 1'b0;
     burst = 1'b0;
 
     // A cut holds the output from its last row pair on, so the last words
