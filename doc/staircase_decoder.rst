@@ -99,7 +99,7 @@ whether its bit ``k`` is even, for the parity rule.
 2.4 Pipeline and latency
 ------------------------
 
-The stages are given in the following table. The latency is 7 enabled
+The stages are given in the following table. The latency is 6 enabled
 cycles (``LATENCY`` in ``yf_bch_hd_stc``), and the outputs are driven from
 the last register through the position decode without a further register.
 
@@ -111,8 +111,7 @@ Stage  Work
 3      ``S1^3``, ``S1^5``, ``D`` and ``A``
 4      tables of ``A^(-3/2)``, ``D^(-1/2)`` and the cube root of ``D``
 5      ``c``, ``lambda`` and the table of the roots of ``Z^3 + Z + c``
-6      locators ``X``
-7      locator position and parity tables, decision
+6      locators ``X``, their position and parity tables, decision
 out    position decode and correction
 =====  ===================================================================
 
@@ -221,7 +220,7 @@ pattern of four errors is flagged and leaves the word unchanged. GF(2^4) has
 cube roots of unity like GF(2^10), so the ``A = 0`` path is taken, and
 ``alpha^14`` is the one locator outside the word, as ``alpha^1022`` is for
 the staircase component. The proof is bounded at depth 10, which covers the
-reset cycle and the latency of seven cycles with constant inputs, and holds
+reset cycle and the latency of six cycles with constant inputs, and holds
 ``i_enable`` high. Stalls are covered by simulation only.
 
 5. Area and timing

@@ -3,9 +3,9 @@
 # codeword. GF(2^4) has cube roots of unity like GF(2^10), so the locator
 # path for A = 0 is taken, and alpha^14 is the one locator outside the word,
 # as alpha^1022 is for the staircase component.
-# Bounded proof of depth 10: one reset cycle, the decoder latency of seven
-# cycles and two more cycles. The inputs are constant, so the first output at
-# cycle 8 already covers every codeword and error.
+# Bounded proof of depth 10: one reset cycle, the decoder latency of six
+# cycles and three more cycles. The inputs are constant, so the first output
+# at cycle 7 already covers every codeword and error.
 
 [options]
 mode bmc

@@ -11,7 +11,7 @@ module bch_t3_gf16 (
   localparam int unsigned N = 14;
   localparam int unsigned PARITY_W = 12;
   localparam int unsigned K = N - PARITY_W;
-  localparam int unsigned LATENCY = 7;
+  localparam int unsigned LATENCY = 6;
   localparam int unsigned MAX_ERRORS = 4;
 
   // m1(x) m3(x) m5(x) (x^2 + 1) over x^4 + x + 1

@@ -21,7 +21,7 @@ module yf_bch_hd_stc #(
 
   import yf_gf_pkg::*;
 
-  localparam int unsigned CORE_LATENCY = 5;
+  localparam int unsigned CORE_LATENCY = 4;
   localparam int unsigned LATENCY = CORE_LATENCY + 2;
 
   localparam int unsigned LOCATORS = 3;

@@ -25,7 +25,7 @@ module yf_bch_hd_t3 #(
 
   import yf_gf_pkg::*;
 
-  localparam int unsigned LATENCY = 5;
+  localparam int unsigned LATENCY = 4;
 
   localparam int unsigned FIELD = 2 ** M;
   localparam int unsigned ORDER = FIELD - 1;
@@ -346,7 +346,7 @@ module yf_bch_hd_t3 #(
   end
 
   // ===========================================================================
-  // Stage 4: locators X = Y + S1
+  // Stage 4: locators X = Y + S1 and decision
   // ===========================================================================
   logic [M-1:0] scaled_first;
   logic [M-1:0] scaled_second;
@@ -397,32 +397,7 @@ module yf_bch_hd_t3 #(
     end
   end
 
-  logic                       locate_valid_r;
-  logic [LOCATORS-1:0][M-1:0] locate_locator_r;
-  logic                       locate_roots_found_r;
-  logic                       locate_parity_even_r;
-  logic                       locate_parity_odd_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      locate_valid_r <= 1'b0;
-    end else if (i_enable) begin
-      locate_valid_r <= roots_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_enable && roots_valid_r) begin
-      locate_locator_r     <= locator_nxt;
-      locate_roots_found_r <= roots_found_nxt;
-      locate_parity_even_r <= roots_parity_even_r;
-      locate_parity_odd_r  <= roots_parity_odd_r;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 5: positions, parity rule and decision
-  // ===========================================================================
+  // positions, parity rule and decision
   // A zero locator is no error. The roots are distinct, so at most one is zero.
   logic [LOCATORS-1:0] present;
   logic [LOCATORS-1:0] outside;
@@ -433,14 +408,14 @@ module yf_bch_hd_t3 #(
 
   always_comb begin
     for (int unsigned i = 0; i < LOCATORS; i++) begin
-      present[i] = (locate_locator_r[i] != '0);
-      outside[i] = present[i] && !INSIDE[locate_locator_r[i]];
-      even[i]    = present[i] && EVEN[locate_locator_r[i]];
+      present[i] = (locator_nxt[i] != '0);
+      outside[i] = present[i] && !INSIDE[locator_nxt[i]];
+      even[i]    = present[i] && EVEN[locator_nxt[i]];
     end
 
-    fail_nxt = !locate_roots_found_r || (outside != '0)
-        || (^even != locate_parity_even_r)
-        || (^(present & ~even) != locate_parity_odd_r);
+    fail_nxt = !roots_found_nxt || (outside != '0)
+        || (^even != roots_parity_even_r)
+        || (^(present & ~even) != roots_parity_odd_r);
 
     if (fail_nxt) begin
       loc_valid_nxt = '0;
@@ -461,16 +436,16 @@ module yf_bch_hd_t3 #(
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
     end else if (i_enable) begin
-      out_valid_r <= locate_valid_r;
+      out_valid_r <= roots_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_enable && locate_valid_r) begin
+    if (i_enable && roots_valid_r) begin
       out_fail_r      <= fail_nxt;
       out_count_r     <= count_nxt;
       out_loc_valid_r <= loc_valid_nxt;
-      out_locator_r   <= locate_locator_r;
+      out_locator_r   <= locator_nxt;
     end
   end
 
@@ -512,8 +487,8 @@ module yf_bch_hd_t3 #(
       i_rst_n
   ) || $past(
       i_enable
-  ) || {power_valid_r, table_valid_r, roots_valid_r, locate_valid_r, out_valid_r} == $past(
-      {power_valid_r, table_valid_r, roots_valid_r, locate_valid_r, out_valid_r}
+  ) || {power_valid_r, table_valid_r, roots_valid_r, out_valid_r} == $past(
+      {power_valid_r, table_valid_r, roots_valid_r, out_valid_r}
   ))
   else $error("yf_bch_hd_t3: valid pipeline moved without enable");
 
