@@ -252,3 +252,52 @@ through layout.
 In ``yf_bch_hd_stc``, 6,132 of the registers are the word delay of six
 stages. The 16 word decoders of the staircase window therefore take about
 72,700 um2, of which the word delays are about 28,600 um2.
+
+6. Staircase BER
+================
+
+The post-FEC BER of the staircase mode is measured by ``make ber-stc`` on a
+block-level model of the receive direction. Random information is encoded
+into blocks and inner codewords by the transmit model and sent over DP-16QAM
+with AWGN, with the even bits of an inner codeword on the sign and the odd
+bits on the amplitude of one dimension. The exact LLRs are quantised to five
+bits in steps of 0.5 nat, as in the braided study, and the pad bits are set
+to +15 ahead of the Chase decoder of section 3.1. The staircase decoder
+holds six blocks and, for every new block, decodes the five block pairs
+oldest first with the rules of section 2.2. This schedule is idealised,
+because every decode sees the corrections of all decodes before it.
+
+A component is flagged when its last decode failed, or when it is no
+codeword as its block leaves. Errors are counted in the information bits of
+the blocks that leave the window, and the first six blocks of every run are
+left out because they start from the zero block.
+
+The results of the full run are given in the following table. The pre-FEC
+BER counts line bits of the wrong sign, and the inner BER staircase bits in
+error after the Chase decoder. Unflagged rows are rows with an error whose
+component carries no fail flag.
+
+=======  ========  ========  ===========  =======  ============  ============  =========
+Es/N0    Pre-FEC   Inner     Information  Errors   Post-FEC BER  Post-FEC BER  Unflagged
+(dB)     BER       BER       bits                  (fixed)       (float)       rows
+=======  ========  ========  ===========  =======  ============  ============  =========
+13.60    1.21e-2   5.22e-3   83,210,240   313,767  3.77e-3       3.74e-3       2008
+13.70    1.14e-2   4.42e-3   83,210,240   193,922  2.33e-3       2.31e-3       1003
+13.75    1.11e-2   4.07e-3   83,210,240   132,835  1.60e-3       1.55e-3       505
+13.80    1.07e-2   3.73e-3   83,210,240   64,929   7.80e-4       7.47e-4       147
+13.85    1.04e-2   3.41e-3   83,210,240   10,532   1.27e-4       1.16e-4       1
+13.90    1.00e-2   3.12e-3   166,420,480  2,283    1.37e-5       1.34e-5       0
+13.95    9.70e-3   2.85e-3   332,840,960  693      2.08e-6       1.76e-6       0
+14.00    9.40e-3   2.60e-3   332,840,960  241      7.24e-7       4.75e-7       0
+14.10    8.78e-3   2.14e-3   332,840,960  24       7.21e-8       1.05e-7       0
+=======  ========  ========  ===========  =======  ============  ============  =========
+
+All columns except the floating-point post-FEC BER belong to the
+fixed-point inner decoder. The floating-point variant decodes the same
+frames from the unquantised LLRs. The post-FEC BER reaches 1e-4 at
+13.86 dB with the fixed-point and at 13.85 dB with the floating-point inner
+decoder. Below 13.9 dB a few rows in error carry no fail flag, because the
+errors and corrections of a component can add up to another codeword.
+``BER_ARGS=--quick`` measures four points from 13.7 to 14.0 dB on 18 million
+information bits each in about three minutes, and the full run takes about
+an hour on two cores.
