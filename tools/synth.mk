@@ -102,13 +102,14 @@ SYNTH_PARTS := yf_siso yf_bch_hd_word yf_brd_win_lane
 # =============================================================================
 # One run
 # =============================================================================
-.PHONY: synth synth-one synth-units
+.PHONY: synth synth-one synth-time synth-total synth-units
 
+# synth-time times a netlist again without building it anew.
 synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	@for tool in $(SYNTH_TOOL) sta timeout; do \
 	  command -v $$tool > /dev/null || { echo "synth: $$tool not found"; exit 1; }; done
 	@for file in $(SYNTH_FILES) $(SYNTH_SDC) tools/synth.tcl $(SYNTH_MACRO_LIBS) \
-	             $(call SYNTH_BOX_LIBS,ss) $(call SYNTH_BOX_LIBS,ff); do \
+	             $(call SYNTH_BOX_LIBS,ss); do \
 	  test -f $$file || { echo "synth: missing $$file"; exit 1; }; done
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
@@ -128,10 +129,17 @@ synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  tail -20 $(SYNTH_DIR)/synth.log; \
 	  echo "synth: FAILED with exit status $$status ($(SYNTH_DIR)/synth.log)"; exit 1; fi
 	@grep -E '^Warning' $(SYNTH_DIR)/synth.log || true
+	@$(MAKE) --no-print-directory synth-time
+
+synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
+	@for file in $(SYNTH_DIR)/$(SYNTH_TOP).v $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/synth.log \
+	             $(SYNTH_SDC) $(call SYNTH_BOX_LIBS,ss) $(call SYNTH_BOX_LIBS,ff); do \
+	  test -f $$file || { echo "synth: missing $$file"; exit 1; }; done
 
 	@# Setup and hold at both corners on the netlist, and a timing model of
 	@# the netlist at each corner for a run that takes it as a box
 	@for corner in ss ff; do \
+	  status=0; \
 	  if [[ $$corner == ss ]]; then libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(call SYNTH_BOX_LIBS,ss)"; \
 	  else libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_FF)) $(call SYNTH_BOX_LIBS,ff)"; fi; \
 	  { for lib in $$libs $(SYNTH_MACRO_LIBS); do echo "read_liberty $$lib"; done; \
@@ -147,8 +155,10 @@ synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	    echo "write_timing_model -library_name $(SYNTH_TOP)_$$corner $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib"; \
 	    echo "exit"; } > $(SYNTH_DIR)/sta_$$corner.tcl; \
 	  timeout $(SYNTH_TIMEOUT) sta -no_init -no_splash -exit $(SYNTH_DIR)/sta_$$corner.tcl \
-	    > $(SYNTH_DIR)/sta_$$corner.rpt 2>&1 \
-	    || { tail -20 $(SYNTH_DIR)/sta_$$corner.rpt; echo "synth: FAILED, timing at $$corner"; exit 1; }; \
+	    > $(SYNTH_DIR)/sta_$$corner.rpt 2>&1 || status=$$?; \
+	  if (( status != 0 )); then \
+	    tail -20 $(SYNTH_DIR)/sta_$$corner.rpt; \
+	    echo "synth: FAILED, timing at $$corner with exit status $$status"; exit 1; fi; \
 	  if grep -E '^(Error|Warning)' $(SYNTH_DIR)/sta_$$corner.rpt | grep -v '^Warning 1212:'; then \
 	    echo "synth: FAILED, timing at $$corner ($(SYNTH_DIR)/sta_$$corner.rpt)"; exit 1; fi; \
 	  test -s $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib \
@@ -224,6 +234,10 @@ synth:
 	done
 	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(TOP) SYNTH_FILES=$(FILELIST) \
 	  SYNTH_BOXES="$(SYNTH_PARTS)"
+	@$(MAKE) --no-print-directory synth-total
+
+# Totals of the top and its parts from the summaries of their runs
+synth-total:
 	@top=$(SYNTH_BUILD)/$(TOP); \
 	figure() { awk -v key=$$2 '$$1 == key {print $$2}' $$1/summary.txt; }; \
 	cells=$$(figure $$top cells); registers=$$(figure $$top registers); area=$$(figure $$top area_um2); \
