@@ -164,7 +164,7 @@ Item                                Braided            Staircase
 ==================================  =================  ======================
 Frame length                        1190 beats         2268 beats
 FAW                                 data bits 0-127    data bits 0-127
-Zero pad                            data bits 128-831  none
+Zero pad after the FAW              data bits 128-831  none
 FEC data                            1,179,648 bits     2,249,728 bits
 Information bits                    1,022,976          1,957,888
 Host beats of information           999                1912
@@ -431,9 +431,12 @@ host beat inside the transmit direction. A start begins a new frame, a new
 scrambler sequence and a new code, from block row 0 in braided mode and from
 block 0 in staircase mode (sections 4.4 and 5.5).
 
-The transmit direction takes ``CTRL.MODE`` at its start, and
-``STATUS.TX_MODE`` gives the mode on the line. A change of ``CTRL.MODE``
-while it runs has no effect on the line until the next start.
+The transmit direction takes ``CTRL.MODE`` at its start, including a mode
+written by the same write that starts it. ``STATUS.TX_MODE`` gives the mode
+taken at the last start, so it is the mode of the code on the line while the
+direction runs. It reads 0 after ``i_rst_n`` until the first start. A change
+of ``CTRL.MODE`` while the direction runs has no effect on the line until
+the next start.
 
 6.3 Latency
 -----------
@@ -519,7 +522,7 @@ The fields of ``STATUS`` are given in the following table.
 Bits   Field           Function
 =====  ==============  ==========================================
 0      ``TX_ACTIVE``   ``o_line_tx_valid`` is high
-1      ``TX_MODE``     mode of the code on the line
+1      ``TX_MODE``     mode taken at the last transmit start
 4      ``RX_LOCKED``   the receiver is locked (section 9.2)
 8      ``SD``          signal degrade is raised (section 9.8)
 9      ``SF``          signal fail is raised (section 9.8)
