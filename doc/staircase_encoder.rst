@@ -152,11 +152,14 @@ Cells                               119,550
 Registers                           38,603
 Area                                19,192 um2
 RAM macros                          0
-Setup slack, slow corner            262 ps
-Hold slack, fast corner             2.3 ps
+Setup slack, layout estimate        55 ps
+Setup slack, netlist, slow corner   262 ps
+Hold slack, netlist, fast corner    2.3 ps
 ==================================  ==============
 
-The two accumulator banks account for 32,640 of the registers.
+The two accumulator banks account for 32,640 of the registers. The latest
+path of the layout estimate runs from the fold enable to the accumulators,
+whose load it drives.
 
 7. Verification
 ===============

@@ -129,6 +129,24 @@ module yf_ingress
   assign running = i_run && started;
 
   // ===========================================================================
+  // Mode
+  // ===========================================================================
+  // The mode changes only at a start, and nothing uses it in the first cycle
+  // of a run, so a registered copy keeps the input off the wide choices.
+  mode_e mode_r;
+  logic  staircase;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= MODE_BRAIDED;
+    end else begin
+      mode_r <= i_mode;
+    end
+  end
+
+  assign staircase = (mode_r == MODE_STAIRCASE);
+
+  // ===========================================================================
   // Host buffer
   // ===========================================================================
   // Host beats are scrambled on the way in. A beat transferred in the cycle
@@ -199,7 +217,7 @@ module yf_ingress
   logic  [BEAT_INDEX_W-1:0] last_beat;
 
   assign advance = 2'(push) + 2'(zero_key);
-  assign last_beat = (i_mode == MODE_STAIRCASE) ? STC_LAST_BEAT : BRD_LAST_BEAT;
+  assign last_beat = staircase ? STC_LAST_BEAT : BRD_LAST_BEAT;
 
   assign key_ahead[0] = scrambler_key(state_r[0]);
   assign key_ahead[1] = scrambler_key(state_r[1]);
@@ -289,7 +307,6 @@ module yf_ingress
   // and a zero beat when none is waiting.
   logic                                      group_valid_r;
   logic                                      form;
-  logic                                      staircase;
   logic  [      FILL_W-1:0]                  fill_group;
   logic  [      FILL_W-1:0]                  fill_gain;
   logic                                      need_beat;
@@ -299,7 +316,6 @@ module yf_ingress
   beat_t                                     taken_beat;
   logic  [   BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_beat;
 
-  assign staircase  = (i_mode == MODE_STAIRCASE);
   assign fill_group = staircase ? STC_FILL_GROUP : BRD_FILL_GROUP;
   assign fill_gain  = staircase ? STC_FILL_GAIN : BRD_FILL_GAIN;
 
@@ -599,6 +615,12 @@ module yf_ingress
   a_underrun_after_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_underrun |-> $past(check_host_r))
   else $error("yf_ingress: underrun before the first host beat");
+
+  a_mode_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_run
+  ) && i_run |-> i_mode == mode_r)
+  else $error("yf_ingress: mode changed while running");
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(check_controls))

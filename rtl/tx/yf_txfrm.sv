@@ -72,13 +72,23 @@ module yf_txfrm
   // ===========================================================================
   // Mode
   // ===========================================================================
-  // The mode is taken at the start and stays for the whole run.
-  logic                     staircase;
-  logic [      LEVEL_W-1:0] level_first;
-  logic [ BEAT_COUNT_W-1:0] last_beat;
-  logic [GROUP_COUNT_W-1:0] last_group;
+  // The mode changes only at a start, and nothing uses it before the first
+  // word arrives, so a registered copy keeps the input off the wide choices.
+  mode_e                     mode_r;
+  logic                      staircase;
+  logic  [      LEVEL_W-1:0] level_first;
+  logic  [ BEAT_COUNT_W-1:0] last_beat;
+  logic  [GROUP_COUNT_W-1:0] last_group;
 
-  assign staircase   = (i_mode == MODE_STAIRCASE);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= MODE_BRAIDED;
+    end else begin
+      mode_r <= i_mode;
+    end
+  end
+
+  assign staircase   = (mode_r == MODE_STAIRCASE);
   assign level_first = staircase ? STC_LEVEL_FIRST : BRD_LEVEL_FIRST;
   assign last_beat   = staircase ? STC_LAST_BEAT : BRD_LAST_BEAT;
   assign last_group  = staircase ? STC_LAST_GROUP : BRD_LAST_GROUP;
@@ -365,6 +375,12 @@ module yf_txfrm
       i_coded_first
   )))
   else $error("yf_txfrm: coded group changed while stalled");
+
+  a_mode_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_run
+  ) && i_run |-> i_mode == mode_r)
+  else $error("yf_txfrm: mode changed while running");
 
   a_first_in_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
