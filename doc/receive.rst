@@ -22,6 +22,16 @@ Everything from the output of ``yf_rxfrm`` to the row hand-over advances only
 on a frame beat (``beat`` below), so every decoder time is counted in beats.
 The types and widths named here are in ``yf_pkg``.
 
+In staircase mode (``CTRL.MODE`` 1) the framer searches for frames of 2268
+beats and hands the FEC data on as inner codewords for ``yf_ham_sd``
+(section 5) instead of lanes. The alignment hysteresis, the pilot check, the
+LOS timeout and the flush rules are those of the braided mode. The staircase
+window that takes the codewords is not built yet, so ``yf_top`` sets the
+parameter ``STAIRCASE`` of ``yf_rxfrm`` to 0 and leaves the codeword outputs
+open. With ``STAIRCASE`` at 0 the framer searches for braided frames in both
+modes, as section 11 of the interface specification describes. The unit
+testbench runs the framer with ``STAIRCASE`` at 1.
+
 2. Framing to decoder
 =====================
 
@@ -43,9 +53,9 @@ of the interface specification). ``f0`` is a multiple of 4, so this follows
 the lane rule of section 4.3 of the interface specification. Beat 0 of a frame carries 80 LLRs per lane in
 ``j`` = 0 to 79 and every other beat 496. Entries beyond them are zero.
 
-``o_beat`` is high only while locked, for every beat of every frame from the
-frame whose FAW completed the lock. Frame beats of the old lock that have not
-been presented when a loss is decided are dropped, because ``o_flush`` must
+``o_beat`` is high only while locked in braided mode, for every beat of
+every frame from the frame whose FAW completed the lock. Frame beats of the
+old lock that have not been presented when a loss is decided are dropped, because ``o_flush`` must
 come before the first beat of the next lock.
 
 The framer also drives the status and event outputs given in the following
@@ -59,8 +69,9 @@ Signal                   Meaning
 ``o_lock_event``         pulse, lock reached
 ``o_lock_loss_event``    pulse, lock lost by FAW misses or by LOS
 ``o_frame_event``        pulse, an expected frame start checked while locked
-=======================  ====================================================== The first ``o_beat`` after a lock always
-has ``o_beat_first`` set. ``o_flush`` is raised on every loss of lock, LOS,
+=======================  ======================================================
+
+The first ``o_beat`` after a lock always has ``o_beat_first`` set. ``o_flush`` is raised on every loss of lock, LOS,
 stop of the receive direction and mode change, and no ``o_beat`` comes in
 the same cycle.
 
@@ -74,17 +85,17 @@ section 9), whether or not the cycles between carry beats, because the final
 check and the counts after the read run on cycles. A row whose FIN read took place before a flush is
 still handed over, and the egress discards it.
 
-======================  ====================  ========================================
-Signal                  Type                  Meaning
-======================  ====================  ========================================
-``o_row_valid``         logic                 a block row pair leaves the window
-``o_row_first``         logic                 with ``o_row_valid``, frame row 0
-``o_row_info``          ``brd_row_info_t``    information bits of the row pair
-``o_row_fail``          logic                 the row of either lane failed
-``o_row_ones``          ROW_COUNT_W bits      corrected ones of the row pair
-``o_row_zeros``         ROW_COUNT_W bits      corrected zeros of the row pair
-``o_row_uncorrectable`` SLOT_COUNT_W bits     back components failing the final check
-======================  ====================  ========================================
+=======================  ====================  ========================================
+Signal                   Type                  Meaning
+=======================  ====================  ========================================
+``o_row_valid``          logic                 a block row pair leaves the window
+``o_row_first``          logic                 with ``o_row_valid``, frame row 0
+``o_row_info``           ``brd_row_info_t``    information bits of the row pair
+``o_row_fail``           logic                 the row of either lane failed
+``o_row_ones``           ROW_COUNT_W bits      corrected ones of the row pair
+``o_row_zeros``          ROW_COUNT_W bits      corrected zeros of the row pair
+``o_row_uncorrectable``  SLOT_COUNT_W bits     back components failing the final check
+=======================  ====================  ========================================
 
 ``o_row_info[l][111*i + c]`` is the final decision of column ``c`` (0 to
 110) of row ``i`` (0 to 15) of the block row of lane ``l``. Frame row ``s``
@@ -106,3 +117,65 @@ scrambler sequence of interface section 3.4. It is complete when its last row
 pair has arrived, and it is flagged when any row pair holding its bits is
 flagged. After ``i_flush`` the egress discards every incomplete host beat and
 waits for the next ``o_row_first``.
+
+5. Framing to the inner decoder
+===============================
+
+5.1 Codeword outputs
+--------------------
+
+In staircase mode ``yf_rxfrm`` drives the codeword outputs given in the
+following table in place of ``o_beat``, ``o_beat_first`` and ``o_lane_llr``,
+which stay low. All of them are registers. The status, event and flush
+outputs of section 2 keep their meaning.
+
+=====================  ==================================  ========================================
+Signal                 Width                               Meaning
+=====================  ==================================  ========================================
+``o_words_valid``      ``HAM_WORDS``                       slot ``s`` holds a codeword
+``o_words_index``      15                                  frame codeword number of slot 0
+``o_words_llr``        ``HAM_WORDS x HAM_N x LLR_W``       LLR ``b`` of the codeword in slot ``s``
+=====================  ==================================  ========================================
+
+``o_words_llr[s][b]`` is the LLR of bit ``v[b]`` of inner codeword
+``o_words_index + s`` of the frame, which is FEC data bit
+``128*(o_words_index + s) + b`` (interface specification, section 5.4). The
+message bits of the zero pad, bits 34 to 118 of codeword 17554 and bits 0 to
+118 of codewords 17555 to 17575, carry +15, because the receiver knows them.
+The channel LLRs of the pad are not passed on. The outputs connect to the
+inputs of ``yf_ham_sd`` without a change (``o_words_valid`` to ``i_valid``
+and ``o_words_llr`` to ``i_llr``).
+
+5.2 Gearbox
+-----------
+
+``yf_rxfrm_words`` cuts the FEC data of every frame beat into codewords.
+Each beat places the codewords that it completes in slots 0 upwards, in
+codeword order, and sets ``o_words_valid`` for exactly these slots. A
+codeword that straddles two beats leaves with the second. The LLRs of a slot
+without its valid bit are not specified.
+
+Codeword boundaries fall on multiples of 32 data bits, so the part of a
+codeword carried over from the previous beat is 0, 32, 64 or 96 LLRs long,
+and it shrinks by 32 with every beat. The number of codewords of frame beat
+``k`` is given in the following table. A frame holds 17,576 codewords, and
+the last beat completes codeword 17575 with no part left over.
+
+============================  ============  ===================
+Frame beat ``k``              Carried over  Codewords completed
+============================  ============  ===================
+0                             none          6
+``k mod 4`` = 1               96            8
+``k mod 4`` = 2               64            8
+``k mod 4`` = 3               32            8
+``k mod 4`` = 0, ``k > 0``    0             7
+============================  ============  ===================
+
+No beat completes more than eight codewords, so the gearbox never holds a
+codeword back and needs no flow control. The codewords of a frame beat leave
+in the cycle in which ``o_beat`` would carry that beat in braided mode,
+11 cycles after the cycle of the line beat that completes the frame beat
+(the latency that the ``rxfrm`` tests of ``make test`` measure). The
+gearbox adds one register stage beside the lane split, so both modes have
+the same latency. Beat 0 of every frame restarts the gearbox, so the first
+codewords after a lock, a loss or a flush need no state of the old lock.

@@ -3,4 +3,5 @@ yf_rxfrm_find.sv
 yf_rxfrm_lock.sv
 yf_rxfrm_shift.sv
 yf_rxfrm_pilot.sv
+yf_rxfrm_words.sv
 yf_rxfrm.sv

@@ -4,24 +4,30 @@
 
 module yf_rxfrm
   import yf_pkg::*;
-(
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  logic          i_run,
-    input  config_t       i_config,
-    input  logic          i_line_valid,
-    input  llr_beat_t     i_line_llr,
-    input  logic          i_loop_valid,
-    input  beat_t         i_loop_data,
-    output logic          o_beat,
-    output logic          o_beat_first,
-    output brd_lane_llr_t o_lane_llr,
-    output logic          o_flush,
-    output logic          o_locked,
-    output logic          o_los,
-    output logic          o_lock_event,
-    output logic          o_lock_loss_event,
-    output logic          o_frame_event
+#(
+    parameter bit STAIRCASE = 1'b1,
+    localparam int unsigned WORD_INDEX_W = $clog2(HAM_WORDS_PER_FRAME)
+) (
+    input  logic                                                   i_clk,
+    input  logic                                                   i_rst_n,
+    input  logic                                                   i_run,
+    input  config_t                                                i_config,
+    input  logic                                                   i_line_valid,
+    input  llr_beat_t                                              i_line_llr,
+    input  logic                                                   i_loop_valid,
+    input  beat_t                                                  i_loop_data,
+    output logic                                                   o_beat,
+    output logic                                                   o_beat_first,
+    output brd_lane_llr_t                                          o_lane_llr,
+    output logic                                                   o_flush,
+    output logic          [   HAM_WORDS-1:0]                       o_words_valid,
+    output logic          [WORD_INDEX_W-1:0]                       o_words_index,
+    output logic          [   HAM_WORDS-1:0][HAM_N-1:0][LLR_W-1:0] o_words_llr,
+    output logic                                                   o_locked,
+    output logic                                                   o_los,
+    output logic                                                   o_lock_event,
+    output logic                                                   o_lock_loss_event,
+    output logic                                                   o_frame_event
 );
 
   // ===========================================================================
@@ -115,6 +121,11 @@ module yf_rxfrm
   assign restart       = !run_r || mode_change;
   assign restart_flush = (run_prev_r && !run_r) || mode_change;
   assign drop_lock     = restart || los_fire;
+
+  // Without STAIRCASE the framer searches braided frames in both modes.
+  logic staircase;
+
+  assign staircase = STAIRCASE && mode_r == MODE_STAIRCASE;
 
   // ===========================================================================
   // Input register
@@ -219,6 +230,7 @@ module yf_rxfrm
       .i_clear          (drop_lock),
       .i_lock_count     (lock_count_r),
       .i_loss_count     (loss_count_r),
+      .i_staircase      (staircase),
       .i_valid          (found_valid),
       .i_any            (found_any),
       .i_first          (found_first),
@@ -384,6 +396,29 @@ module yf_rxfrm
   end
 
   // ===========================================================================
+  // Codeword gearbox
+  // ===========================================================================
+  logic [DATA_PER_BEAT-1:0][LLR_W-1:0] data_llr;
+  logic [HAM_WORDS-1:0] words_valid;
+  logic [WORD_INDEX_W-1:0] words_index;
+  logic [HAM_WORDS-1:0][HAM_N-1:0][LLR_W-1:0] words_llr;
+
+  for (genvar d = 0; d < DATA_PER_BEAT; d++) begin : g_data
+    assign data_llr[d] = aligned[data_line(d)];
+  end
+
+  yf_rxfrm_words u_words (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat      (slot_3_r.beat && staircase),
+      .i_beat_first(slot_3_r.first),
+      .i_data      (data_llr),
+      .o_valid     (words_valid),
+      .o_index     (words_index),
+      .o_llr       (words_llr)
+  );
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
   logic deliver;
@@ -394,6 +429,7 @@ module yf_rxfrm
     if (!i_rst_n) begin
       o_beat            <= 1'b0;
       o_beat_first      <= 1'b0;
+      o_words_valid     <= '0;
       o_flush           <= 1'b0;
       o_locked          <= 1'b0;
       o_los             <= 1'b0;
@@ -401,8 +437,9 @@ module yf_rxfrm
       o_lock_loss_event <= 1'b0;
       o_frame_event     <= 1'b0;
     end else begin
-      o_beat            <= deliver && slot_4_r.beat;
-      o_beat_first      <= deliver && slot_4_r.first;
+      o_beat            <= deliver && slot_4_r.beat && !staircase;
+      o_beat_first      <= deliver && slot_4_r.first && !staircase;
+      o_words_valid     <= (deliver && slot_4_r.beat && staircase) ? words_valid : '0;
       o_flush           <= restart_flush || (!restart && (los_fire || slot_4_r.flush));
       o_locked          <= deliver && (slot_4_r.lock || (o_locked && !slot_4_r.loss));
       o_los             <= !restart && los_fire;
@@ -416,8 +453,15 @@ module yf_rxfrm
   assign slot_unused = slot_4_r.window_start;
 
   always_ff @(posedge i_clk) begin
-    if (slot_4_r.beat) begin
+    if (slot_4_r.beat && !staircase) begin
       o_lane_llr <= lane_llr_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (slot_4_r.beat && staircase) begin
+      o_words_index <= words_index;
+      o_words_llr   <= words_llr;
     end
   end
 
@@ -425,33 +469,44 @@ module yf_rxfrm
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  logic [$clog2(BRD_FRAME_BEATS)-1:0] beats_since_first_r;
+  logic [$clog2(STC_FRAME_BEATS)-1:0] beats_since_first_r;
   logic                               seen_first_r;
+  logic                               words_r;
+  logic                               words_first;
+  logic                               frame_beat;
+  logic                               frame_first;
+
+  assign words_r     = o_words_valid[0];
+  assign words_first = words_r && o_words_index == '0;
+  assign frame_beat  = o_beat || words_r;
+  assign frame_first = o_beat_first || words_first;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !o_locked || o_lock_event) begin
       beats_since_first_r <= '0;
       seen_first_r        <= 1'b0;
-    end else if (o_beat) begin
-      beats_since_first_r <= o_beat_first ? 1 : beats_since_first_r + 1'b1;
+    end else if (frame_beat) begin
+      beats_since_first_r <= frame_first ? 1 : beats_since_first_r + 1'b1;
       seen_first_r        <= 1'b1;
     end
   end
 
   a_beat_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat |-> o_locked);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_beat |-> o_locked);
+  a_one_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_beat && words_r));
   a_first_is_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_beat_first |-> o_beat);
   a_no_beat_with_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> !o_beat);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> !frame_beat);
   a_first_after_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat && !seen_first_r |-> o_beat_first);
+      frame_beat && !seen_first_r |-> frame_first);
   a_first_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat && seen_first_r |-> o_beat_first == (beats_since_first_r == $bits(
+      frame_beat && seen_first_r |-> frame_first == (beats_since_first_r == $bits(
       beats_since_first_r
-  )'(BRD_FRAME_BEATS)));
+  )'(words_r ? STC_FRAME_BEATS : BRD_FRAME_BEATS)));
   a_relock_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_lock_event && o_lock_loss_event |-> o_flush);

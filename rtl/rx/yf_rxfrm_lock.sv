@@ -12,6 +12,7 @@ module yf_rxfrm_lock
     input logic                    i_clear,
     input logic [LOCK_COUNT_W-1:0] i_lock_count,
     input logic [LOSS_COUNT_W-1:0] i_loss_count,
+    input logic                    i_staircase,
 
     // FAW matches of one beat
     input  logic                  i_valid,
@@ -46,11 +47,12 @@ module yf_rxfrm_lock
   localparam int unsigned FAW_REACH = SYMBOL_W + FAW_W - 1;  // 135
   localparam int unsigned SEARCH_BASE = BEAT_W - FAW_REACH;  // 889
   localparam int unsigned SHIFT_OFFSET = SEARCH_BASE - 1;  // 888
-  localparam int unsigned TIMER_W = $clog2(BRD_FRAME_BEATS);
+  localparam int unsigned TIMER_W = $clog2(STC_FRAME_BEATS);
   localparam int unsigned COUNT_W = LOCK_COUNT_W + 1;
   localparam int unsigned MISSES_W = LOSS_COUNT_W + 1;
 
-  localparam logic [TIMER_W-1:0] FRAME_LAST = TIMER_W'(BRD_FRAME_BEATS - 1);
+  localparam logic [TIMER_W-1:0] BRD_FRAME_LAST = TIMER_W'(BRD_FRAME_BEATS - 1);
+  localparam logic [TIMER_W-1:0] STC_FRAME_LAST = TIMER_W'(STC_FRAME_BEATS - 1);
 
   // ===========================================================================
   // State
@@ -70,8 +72,12 @@ module yf_rxfrm_lock
   // ===========================================================================
   // Checks of the beat
   // ===========================================================================
-  logic [     COUNT_W-1:0] lock_needed;
-  logic [    MISSES_W-1:0] loss_needed;
+  logic [     TIMER_W-1:0] frame_last;
+
+  assign frame_last = i_staircase ? STC_FRAME_LAST : BRD_FRAME_LAST;
+
+  logic [ COUNT_W-1:0] lock_needed;
+  logic [MISSES_W-1:0] loss_needed;
 
   assign lock_needed = (i_lock_count == '0) ? COUNT_W'(1) : COUNT_W'(i_lock_count);
   assign loss_needed = (i_loss_count == '0) ? MISSES_W'(1) : MISSES_W'(i_loss_count);
@@ -79,8 +85,8 @@ module yf_rxfrm_lock
   logic lock_check;
   logic search_check;
 
-  assign lock_check   = i_valid && locked_r && lock_timer_r == FRAME_LAST;
-  assign search_check = i_valid && search_active_r && search_timer_r == FRAME_LAST;
+  assign lock_check   = i_valid && locked_r && lock_timer_r == frame_last;
+  assign search_check = i_valid && search_active_r && search_timer_r == frame_last;
 
   // The FAW at the locked position is no candidate for the search.
   logic                  exclude;
@@ -265,9 +271,9 @@ module yf_rxfrm_lock
   // ===========================================================================
 `ifndef SYNTHESIS
   a_search_timer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) search_timer_r <= FRAME_LAST);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |-> search_timer_r <= frame_last);
   a_lock_timer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_timer_r <= FRAME_LAST);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |-> lock_timer_r <= frame_last);
   a_search_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       search_active_r |-> search_count_r != '0);

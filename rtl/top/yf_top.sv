@@ -216,7 +216,11 @@ module yf_top
   // ===========================================================================
   // Receive direction
   // ===========================================================================
-  yf_rxfrm u_rxfrm (
+  // The staircase window is not built, so the framer keeps the braided frame
+  // search in both modes and its codeword outputs are left open.
+  yf_rxfrm #(
+      .STAIRCASE(1'b0)
+  ) u_rxfrm (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_run            (rx_run),
@@ -229,6 +233,9 @@ module yf_top
       .o_beat_first     (frame_beat_first),
       .o_lane_llr       (lane_llr),
       .o_flush          (rx_flush),
+      .o_words_valid    (),
+      .o_words_index    (),
+      .o_words_llr      (),
       .o_locked         (rx_locked),
       .o_los            (rx_los),
       .o_lock_event     (rx_lock_event),

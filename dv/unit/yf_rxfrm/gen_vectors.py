@@ -12,9 +12,118 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from yf_model import rx  # noqa: E402
+from yf_model import rx, rx_mode, stc, tx  # noqa: E402
 
 F = rx.FRAME_BEATS
+S = stc.FRAME_BEATS
+STC_FRAME_POSITIONS = S * rx.BEAT_W
+
+
+# =============================================================================
+# Staircase framer model
+# =============================================================================
+def stc_pad_mask():
+    """Message bits of the inner codewords of a frame that hold the zero pad."""
+    message = np.arange(stc.INNER_WORDS * stc.HAM_K).reshape(stc.INNER_WORDS, stc.HAM_K)
+    mask = np.zeros((stc.INNER_WORDS, stc.HAM_N), dtype=bool)
+    mask[:, :stc.HAM_K] = message >= stc.STAIRCASE_BITS
+    return mask
+
+
+class StcFramerModel(rx.FramerModel):
+    """Framer of staircase frames: 2268 beats, FEC data from data bit 128,
+    emitted as inner codewords in the beat that completes them, pad LLRs +15.
+    With staircase False it is the braided model."""
+
+    def __init__(self, config):
+        super().__init__(config)
+        self.staircase = True
+        self.pilot_bits = tx.pilot_bits(S)[:, rx.PILOT_POSITIONS].astype(np.int8)
+        self.pad = stc_pad_mask()
+
+    def _lock(self, position, cycle, beat):
+        super()._lock(position, cycle, beat)
+        if self.staircase:
+            self.expected = position + STC_FRAME_POSITIONS
+
+    def _faw(self, q, cycle, line_beat):
+        if not self.staircase:
+            return super()._faw(q, cycle, line_beat)
+        match = self.mismatch[q] <= self.config.faw_tolerance
+        self.cursor = q + 1
+        if self.locked and q == self.expected:
+            self.expected += STC_FRAME_POSITIONS
+            self.misses = 0 if match else self.misses + 1
+            if self.misses >= self.loss_count:
+                self._end_lock("faw", cycle, line_beat)
+            return
+        if self.candidate is not None and q == self.candidate_check:
+            if not match:
+                self.candidate = None
+                return
+            self.candidate_matches += 1
+            if self.candidate_matches >= self.lock_count:
+                if self.locked:
+                    self._end_lock("replace", cycle, line_beat)
+                self._lock(q, cycle, line_beat)
+            else:
+                self.candidate_check += STC_FRAME_POSITIONS
+            return
+        if match and self.candidate is None:
+            if self.lock_count <= 1:
+                if self.locked:
+                    self._end_lock("replace", cycle, line_beat)
+                self._lock(q, cycle, line_beat)
+            else:
+                self.candidate = q
+                self.candidate_matches = 1
+                self.candidate_check = q + STC_FRAME_POSITIONS
+
+    def _frame_beat(self, cycle, line_beat):
+        if not self.staircase:
+            return super()._frame_beat(cycle, line_beat)
+        start = self.grid
+        index = self.frame_beat
+        data = self.stream[start + tx.DATA_POSITIONS]
+        if index == 0:
+            self.fec = data[stc.FEC_START:]
+            self.word = 0
+        else:
+            self.fec = np.concatenate([self.fec, data])
+        complete = len(self.fec) // stc.HAM_N
+        words = self.fec[:complete * stc.HAM_N].reshape(complete, stc.HAM_N).copy()
+        self.fec = self.fec[complete * stc.HAM_N:]
+        words[self.pad[self.word:self.word + complete]] = 15
+        out = rx.OutBeat(cycle, int(index == 0), words, self.lock_id, index)
+        out.word = self.word
+        self.beats.append(out)
+        self.word += complete
+
+        pilots = self.stream[start + rx.PILOT_POSITIONS]
+        expected = self.pilot_bits[index]
+        bad = (pilots == 0) | ((pilots < 0) != (expected == 1))
+        self.window_bad += int(bad.sum())
+        self.window_beats += 1
+        self.grid += rx.BEAT_W
+        self.frame_beat = (index + 1) % S
+        if self.window_bad >= self.config.pilot_threshold:
+            self._end_lock("pilot", cycle, line_beat)
+        elif self.window_beats >= self.config.pilot_window:
+            self.window_beats = 0
+            self.window_bad = 0
+
+
+class StcModeFramerModel(rx_mode.ModeFramerModel, StcFramerModel):
+    """Staircase framer in which every change of CTRL.MODE swaps the mode."""
+
+    def _mode_change(self, cycle):
+        super()._mode_change(cycle)
+        self.staircase = not self.staircase
+
+
+class StcLineStream(rx.LineStream):
+    def frame_start(self, frame):
+        return frame * STC_FRAME_POSITIONS - self.start
 
 
 # =============================================================================
@@ -35,6 +144,7 @@ class Builder:
         self.loop = []
         self.count = 0
         self.notes = []
+        self.mode_changes = []
 
     def segment(self, stream, gap_percent=0, idle=None, beats=None, loop_bits=None, tail=40):
         llr = stream.beats()
@@ -60,6 +170,12 @@ class Builder:
 def line(builder, frames):
     bits, _ = rx.tx_line_bits(frames, builder.rng)
     return bits
+
+
+def stc_line(builder, frames):
+    host = builder.rng.integers(0, 2, size=(frames * stc.FRAME_HOST_BEATS, rx.BEAT_W),
+                                dtype=np.uint8)
+    return stc.StcModel(frames).run(host)
 
 
 # =============================================================================
@@ -164,6 +280,85 @@ def case_gaps(b, config):
     b.segment(stream, beats=3 * F - 800 + 200, gap_percent=30)
 
 
+# =============================================================================
+# Staircase cases
+# =============================================================================
+def case_stc_lock(b, config):
+    config.staircase = True
+    bits = stc_line(b, 4)
+    for offset in (int(b.rng.integers(0, 889)), int(b.rng.integers(889, 1024))):
+        skip = int(b.rng.integers(100, 2000))
+        stream = StcLineStream(bits, start_for(offset, skip), b.rng, esn0_db=14.0)
+        b.segment(stream, beats=3 * S - skip + 120)
+        b.notes.append("staircase frame offset %d, first FAW after %d beats" % (offset, S - skip))
+
+
+def case_stc_loss(b, config):
+    # frames 1, 2 lock; 3 one over the tolerance, 4 at it; 5, 6 over, loss at 6
+    config.staircase = True
+    config.loss_count = 2
+    tol = config.faw_tolerance
+    bits = stc_line(b, 8)
+    stream = StcLineStream(bits, start_for(int(b.rng.integers(0, 1024)), 2000), b.rng,
+                           esn0_db=14.0)
+    stream.faw_errors(3, tol + 1, 0)
+    stream.faw_errors(4, tol // 2, tol - tol // 2)
+    stream.faw_errors(5, tol // 2 + 1, tol - tol // 2)
+    stream.faw_errors(6, 0, tol + 1)
+    b.segment(stream, beats=7 * S - 2000 + 300)
+
+
+def case_stc_slip(b, config, pilots_off):
+    config.staircase = True
+    if pilots_off:
+        config.pilot_threshold = 4095
+    bits = stc_line(b, 5)
+    stream = StcLineStream(bits, start_for(int(b.rng.integers(0, 1024)), 2000), b.rng,
+                           esn0_db=14.0)
+    amount = int(b.rng.choice([-1, 1, -2, 3])) * int(b.rng.integers(1, 400))
+    position = stream.frame_start(3) - 900 * rx.BEAT_W + int(b.rng.integers(0, 1024))
+    stream.slip(position, amount)
+    b.segment(stream, beats=5 * S - 2000 + 200)
+    b.notes.append("slip of %d LLRs at stream position %d" % (amount, position))
+
+
+def case_stc_los(b, config):
+    config.staircase = True
+    timeout = int(b.rng.integers(20, 60))
+    config.los_timeout = timeout
+    bits = stc_line(b, 5)
+    stream = StcLineStream(bits, start_for(int(b.rng.integers(0, 1024)), 2000), b.rng,
+                           esn0_db=14.0)
+    lock_beat = 2 * S - 2000
+    outage = lock_beat + int(b.rng.integers(300, 600))
+    stream.zero(outage * rx.BEAT_W, 100 * rx.BEAT_W)
+    idle = {lock_beat + 200: timeout - 1, lock_beat + 2 * S + 300: timeout + 7}
+    b.segment(stream, beats=5 * S - 2000 + 200, idle=idle)
+    b.notes.append("LOS_TIMEOUT %d, idle runs %s, zero outage of 100 at line beat %d" % (
+        timeout, sorted(idle.items()), outage))
+
+
+def case_stc_gaps(b, config):
+    config.staircase = True
+    bits = stc_line(b, 4)
+    stream = StcLineStream(bits, start_for(int(b.rng.integers(0, 1024)), 1500), b.rng,
+                           esn0_db=13.5, metric="maxlog")
+    b.segment(stream, beats=4 * S - 1500 + 100, gap_percent=30)
+
+
+def case_stc_mode(b, config):
+    # staircase lock, braided in mid frame, staircase again and a relock
+    config.staircase = True
+    bits = stc_line(b, 6)
+    stream = StcLineStream(bits, start_for(int(b.rng.integers(0, 1024)), 2000), b.rng,
+                           esn0_db=14.0)
+    b.segment(stream, beats=6 * S - 2000 + 200)
+    lead = 8
+    first = lead + 3 * S - 2000 + int(b.rng.integers(100, 1500))
+    b.mode_changes = [first, first + int(b.rng.integers(2, 300))]
+    b.notes.append("CTRL.MODE changes in cycles %s" % b.mode_changes)
+
+
 CASES = {
     "lock_offsets": case_lock_offsets,
     "lock_count1": lambda b, c: case_lock_count(b, c, 1),
@@ -178,19 +373,29 @@ CASES = {
     "los_timeout": case_los_timeout,
     "loopback": case_loopback,
     "gaps": case_gaps,
+    "stc_lock": case_stc_lock,
+    "stc_loss": case_stc_loss,
+    "stc_slip": lambda b, c: case_stc_slip(b, c, False),
+    "stc_slip_replace": lambda b, c: case_stc_slip(b, c, True),
+    "stc_los": case_stc_los,
+    "stc_gaps": case_stc_gaps,
+    "stc_mode": case_stc_mode,
 }
 
 
 # =============================================================================
 # Files
 # =============================================================================
-def write_files(out, config, stimulus, model, notes):
+def write_files(out, config, stimulus, model, notes, mode_changes):
     out.mkdir(parents=True, exist_ok=True)
+    with open(out / "modes.txt", "w") as handle:
+        for cycle in mode_changes:
+            handle.write("%d\n" % cycle)
     with open(out / "config.txt", "w") as handle:
-        handle.write("%d %d %d %d %d %d %d %d\n" % (
+        handle.write("%d %d %d %d %d %d %d %d %d\n" % (
             config.lock_count, config.loss_count, config.faw_tolerance, config.pilot_window,
             config.pilot_threshold, config.los_timeout, int(config.loopback),
-            len(stimulus.run)))
+            len(stimulus.run), int(config.staircase)))
 
     source = stimulus.loop_bits if config.loopback else stimulus.llr
     words = rx.beat_words(source) if config.loopback else rx.llr_words(source)
@@ -203,12 +408,23 @@ def write_files(out, config, stimulus, model, notes):
 
     # Beats pending at a loss are judged by the testbench at o_flush, so only
     # the margin before a stop is written as optional.
-    lanes = rx.lane_words(np.stack([o.lanes for o in model.beats])) if model.beats else []
+    # A staircase beat carries the codewords it completes in slots 0 up, the
+    # slots past them zero, and the index of the codeword in slot 0.
+    if config.staircase:
+        slots = np.zeros((len(model.beats), 8, stc.HAM_N), dtype=np.int8)
+        for row, out_beat in enumerate(model.beats):
+            slots[row, :len(out_beat.lanes)] = out_beat.lanes
+        lanes = rx.llr_words(slots.reshape(len(model.beats), -1)) if model.beats else []
+    else:
+        lanes = rx.lane_words(np.stack([o.lanes for o in model.beats])) if model.beats else []
     with open(out / "expect_beats.hex", "w") as handle:
         for out_beat, word in zip(model.beats, lanes):
             optional = out_beat.optional and model.locks[out_beat.lock].get("end") == "stop"
-            handle.write("%d %d %d %d %s\n" % (out_beat.cycle, int(optional), out_beat.first,
-                                               out_beat.lock, word))
+            handle.write("%d %d %d %d " % (out_beat.cycle, int(optional), out_beat.first,
+                                           out_beat.lock))
+            if config.staircase:
+                handle.write("%d %d " % (out_beat.word, len(out_beat.lanes)))
+            handle.write("%s\n" % word)
 
     with open(out / "expect_events.txt", "w") as handle:
         for event in model.events:
@@ -238,11 +454,17 @@ def main():
     options = parser.parse_args()
 
     config = rx.FramerConfig()
+    config.staircase = False
     builder = Builder(options.seed * 1000 + sorted(CASES).index(options.case))
     CASES[options.case](builder, config)
     stimulus = builder.stimulus()
-    model = rx.FramerModel(config).run(stimulus)
-    write_files(options.out, config, stimulus, model, builder.notes)
+    if builder.mode_changes:
+        model = StcModeFramerModel(config, builder.mode_changes).run(stimulus)
+    elif config.staircase:
+        model = StcFramerModel(config).run(stimulus)
+    else:
+        model = rx.FramerModel(config).run(stimulus)
+    write_files(options.out, config, stimulus, model, builder.notes, builder.mode_changes)
     print(open(options.out / "summary.txt").read(), end="")
     if not model.locks:
         print("ERROR: the case never locks, so it checks nothing")

@@ -8,6 +8,9 @@ module tb_yf_rxfrm;
   localparam int unsigned DRAIN_CYCLES = 400;
   localparam int unsigned REPORT_LIMIT = 10;
   localparam int unsigned LANE_LLRS = BRD_LANES * BRD_LANE_BEAT_W;
+  localparam int unsigned WORD_INDEX_W = $clog2(HAM_WORDS_PER_FRAME);
+
+  typedef logic [HAM_WORDS-1:0][HAM_N-1:0][LLR_W-1:0] words_t;
 
   // ===========================================================================
   // Clock, reset and cycle count
@@ -26,21 +29,24 @@ module tb_yf_rxfrm;
   // ===========================================================================
   // Device under test
   // ===========================================================================
-  logic          run;
-  config_t       cfg;
-  logic          line_valid;
-  llr_beat_t     line_llr;
-  logic          loop_valid;
-  beat_t         loop_data;
-  logic          beat;
-  logic          beat_first;
-  brd_lane_llr_t lane_llr;
-  logic          flush;
-  logic          locked;
-  logic          los;
-  logic          lock_event;
-  logic          lock_loss_event;
-  logic          frame_event;
+  logic                             run;
+  config_t                          cfg;
+  logic                             line_valid;
+  llr_beat_t                        line_llr;
+  logic                             loop_valid;
+  beat_t                            loop_data;
+  logic                             beat;
+  logic                             beat_first;
+  brd_lane_llr_t                    lane_llr;
+  logic                             flush;
+  logic          [   HAM_WORDS-1:0] words_valid;
+  logic          [WORD_INDEX_W-1:0] words_index;
+  words_t                           words_llr;
+  logic                             locked;
+  logic                             los;
+  logic                             lock_event;
+  logic                             lock_loss_event;
+  logic                             frame_event;
 
   yf_rxfrm u_dut (
       .i_clk            (clk),
@@ -55,6 +61,9 @@ module tb_yf_rxfrm;
       .o_beat_first     (beat_first),
       .o_lane_llr       (lane_llr),
       .o_flush          (flush),
+      .o_words_valid    (words_valid),
+      .o_words_index    (words_index),
+      .o_words_llr      (words_llr),
       .o_locked         (locked),
       .o_los            (los),
       .o_lock_event     (lock_event),
@@ -73,6 +82,8 @@ module tb_yf_rxfrm;
   int unsigned frame_events;
   int unsigned first_beats;
   int          los_total;
+  bit          staircase;
+  int unsigned start_flushes;
 
   function automatic void fail(input string message);
     errors++;
@@ -90,6 +101,9 @@ module tb_yf_rxfrm;
     bit            first;
     int            lock;
     brd_lane_llr_t llr;
+    int            index;
+    int            count;
+    words_t        words;
   } expected_beat_t;
 
   expected_beat_t expected_beats[$];
@@ -108,9 +122,24 @@ module tb_yf_rxfrm;
     while (!$feof(
         file
     )) begin
-      items =
-          $fscanf(file, "%d %d %d %d %h\n", entry.cycle, optional, first, entry.lock, entry.llr);
-      if (items != 5) break;
+      if (staircase) begin
+        items = $fscanf(
+            file,
+            "%d %d %d %d %d %d %h\n",
+            entry.cycle,
+            optional,
+            first,
+            entry.lock,
+            entry.index,
+            entry.count,
+            entry.words
+        );
+        if (items != 7) break;
+      end else begin
+        items =
+            $fscanf(file, "%d %d %d %d %h\n", entry.cycle, optional, first, entry.lock, entry.llr);
+        if (items != 5) break;
+      end
       entry.optional = optional != 0;
       entry.first = first != 0;
       expected_beats.push_back(entry);
@@ -145,9 +174,55 @@ module tb_yf_rxfrm;
     return $sformatf("%0d of %0d LLRs differ%s", count, LANE_LLRS, text);
   endfunction
 
+  function automatic string words_difference(input int unsigned index);
+    int unsigned count;
+    string       text;
+    count = 0;
+    text  = "";
+    for (int w = 0; w < expected_beats[index].count; w++) begin
+      for (int b = 0; b < HAM_N; b++) begin
+        if (words_llr[w][b] !== expected_beats[index].words[w][b]) begin
+          if (count == 0)
+            text = $sformatf(
+                ", first at slot %0d LLR %0d: seen %0d, expected %0d",
+                w,
+                b,
+                $signed(
+                    words_llr[w][b]
+                ),
+                $signed(
+                    expected_beats[index].words[w][b]
+                )
+            );
+          count++;
+        end
+      end
+    end
+    return $sformatf(
+        "index %0d expected %0d, valid %b for %0d codewords, %0d LLRs differ%s",
+        words_index,
+        expected_beats[index].index,
+        words_valid,
+        expected_beats[index].count,
+        count,
+        text
+    );
+  endfunction
+
+  // Only the LLRs of the valid slots are compared.
+  function automatic bit words_match(input int unsigned index);
+    if (words_valid !== HAM_WORDS'((1 << expected_beats[index].count) - 1)) return 0;
+    if (words_index !== WORD_INDEX_W'(expected_beats[index].index)) return 0;
+    for (int w = 0; w < expected_beats[index].count; w++) begin
+      if (words_llr[w] !== expected_beats[index].words[w]) return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic bit beat_matches(input int unsigned index);
-    return now - expected_beats[index].cycle == beat_latency &&
-        beat_first === expected_beats[index].first && lane_llr === expected_beats[index].llr;
+    if (now - expected_beats[index].cycle != beat_latency) return 0;
+    if (staircase) return words_match(index);
+    return beat_first === expected_beats[index].first && lane_llr === expected_beats[index].llr;
   endfunction
 
   // A beat that matches none of the next few expected beats is reported
@@ -187,13 +262,16 @@ module tb_yf_rxfrm;
       next_beat = index + 1;
     end else begin
       fail($sformatf(
-           "o_beat: expected beat of line cycle %0d at latency %0d, seen at latency %0d, first %b expected %b, %s",
+           "%s: expected beat of line cycle %0d at latency %0d, seen at latency %0d, first %b expected %b, %s",
+           staircase ? "o_words_valid" : "o_beat",
            expected_beats[next_beat].cycle,
            beat_latency,
            now - expected_beats[next_beat].cycle,
-           beat_first,
+           staircase ? words_index == '0 : beat_first,
            expected_beats[next_beat].first,
-           llr_difference(
+           staircase ? words_difference(
+               next_beat
+           ) : llr_difference(
                lane_llr, expected_beats[next_beat].llr
            )
            ));
@@ -306,8 +384,19 @@ module tb_yf_rxfrm;
       los_q <= 1'b0;
     end else begin
       los_q <= los;
-      if ($isunknown({beat, flush, locked, los, lock_event, lock_loss_event, frame_event}))
+      if ($isunknown(
+              {beat, flush, locked, los, lock_event, lock_loss_event, frame_event, words_valid}
+          ))
         fail("unknown value on a control output");
+      if (staircase && beat === 1'b1) fail("o_beat in staircase mode");
+      if (!staircase && words_valid !== '0) fail("o_words_valid in braided mode");
+      if (words_valid !== '0) begin
+        if ($isunknown(words_index)) fail("unknown o_words_index");
+        if (locked !== 1'b1) fail("o_words_valid while o_locked is low");
+        if (flush === 1'b1) fail("o_words_valid and o_flush in one cycle");
+        if (now < 0) fail("o_words_valid before the stimulus");
+        else take_beat();
+      end
       if (beat === 1'b1) begin
         if ($isunknown({beat_first, lane_llr})) fail("unknown o_beat_first or o_lane_llr");
         if (locked !== 1'b1) fail("o_beat while o_locked is low");
@@ -318,7 +407,10 @@ module tb_yf_rxfrm;
       if (lock_event === 1'b1) take_event("lock");
       if (lock_loss_event === 1'b1) take_event("loss");
       if (los === 1'b1 && los_q !== 1'b1) take_event("los");
-      if (flush === 1'b1) take_event("flush");
+      // The mode is set with the reset, and the framer takes it one cycle
+      // later as a change with its flush.
+      if (flush === 1'b1 && staircase && now < 0) start_flushes++;
+      else if (flush === 1'b1) take_event("flush");
       if (frame_event === 1'b1) frame_events++;
     end
   end
@@ -344,6 +436,10 @@ module tb_yf_rxfrm;
     int        pilot_threshold;
     int        los_timeout;
     int        loopback;
+    int        mode;
+    int        modes_file;
+    longint    mode_change;
+    longint    mode_changes    [$];
     longint    stim_cycles;
     int        stim_run;
     int        stim_valid;
@@ -352,6 +448,7 @@ module tb_yf_rxfrm;
 
     checks = 0;
     errors = 0;
+    start_flushes = 0;
     beats_matched = 0;
     optional_skipped = 0;
     dropped_at_loss = 0;
@@ -374,7 +471,7 @@ module tb_yf_rxfrm;
     if (config_file == 0) $fatal(1, "cannot open %s/config.txt", dir);
     items = $fscanf(
         config_file,
-        "%d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d",
         lock_count,
         loss_count,
         faw_tolerance,
@@ -382,13 +479,15 @@ module tb_yf_rxfrm;
         pilot_threshold,
         los_timeout,
         loopback,
-        stim_cycles
+        stim_cycles,
+        mode
     );
-    if (items != 8) $fatal(1, "config.txt holds %0d fields, expected 8", items);
+    if (items != 9) $fatal(1, "config.txt holds %0d fields, expected 9", items);
+    staircase = mode != 0;
     $fclose(config_file);
     watchdog_limit      = stim_cycles + DRAIN_CYCLES + 1000;
 
-    cfg.mode            = MODE_BRAIDED;
+    cfg.mode            = staircase ? MODE_STAIRCASE : MODE_BRAIDED;
     cfg.rx_enable       = 1'b1;
     cfg.loopback        = loopback != 0;
     cfg.lock_count      = LOCK_COUNT_W'(lock_count);
@@ -401,7 +500,14 @@ module tb_yf_rxfrm;
 
     load_expected({dir, "/expect_beats.hex"});
     load_events({dir, "/expect_events.txt"});
-    los_total = pending("los_loss");
+    los_total  = pending("los_loss");
+    // cycles in which CTRL.MODE changes, taken as the first cycle of the new
+    // value on i_config
+    modes_file = $fopen({dir, "/modes.txt"}, "r");
+    if (modes_file != 0) begin
+      while ($fscanf(modes_file, "%d", mode_change) == 1) mode_changes.push_back(mode_change);
+      $fclose(modes_file);
+    end
     stim_file = $fopen({dir, "/stim.hex"}, "r");
     if (stim_file == 0) $fatal(1, "cannot open %s/stim.hex", dir);
 
@@ -421,6 +527,10 @@ module tb_yf_rxfrm;
       end
       now <= c;
       run <= stim_run[0];
+      if (mode_changes.size() > 0 && mode_changes[0] == c) begin
+        void'(mode_changes.pop_front());
+        cfg.mode <= cfg.mode == MODE_STAIRCASE ? MODE_BRAIDED : MODE_STAIRCASE;
+      end
       if (loopback != 0) begin
         loop_valid <= stim_valid[0];
         loop_data  <= stim_valid != 0 ? stim_bits : beat_t'(random_llr_beat());
@@ -456,6 +566,11 @@ module tb_yf_rxfrm;
            expected_beats.size() - next_beat,
            expected_beats[next_beat].cycle
            ));
+    if (staircase) begin
+      checks++;
+      if (start_flushes != 1)
+        fail($sformatf("%0d flushes before the stimulus, the mode change gives 1", start_flushes));
+    end
     foreach (event_queue[kind]) begin
       checks++;
       if (kind == "los_loss") begin

@@ -1,0 +1,1 @@
+yf_rxfrm_words.sv
