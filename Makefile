@@ -118,11 +118,12 @@ mutants:
 # =============================================================================
 # Window schedule
 # =============================================================================
-# Checks the braided window banking and beat schedule of doc/braided_window.rst
-# for bank conflicts, visibility and ring reuse, and that planted schedule
-# faults are caught.
+# Checks the banking and beat schedules of doc/braided_window.rst and
+# doc/staircase_window.rst for bank conflicts, visibility and ring reuse, and
+# that planted schedule faults are caught.
 schedule:
 	python3 dv/model/yf_win_check.py --self-test
+	python3 dv/model/yf_stc_win_check.py --self-test
 
 # =============================================================================
 # Fixed-point loss
