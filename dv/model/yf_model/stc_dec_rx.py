@@ -125,6 +125,12 @@ class Window:
         block = self.blocks[leaving]
         final = stc_dec.is_codeword(components(left, block))
         flags = self.rejected.pop(leaving) | ~final
+
+        # Every row of the block holds one bit of each column component, so a
+        # column component that holds information bits and failed its last
+        # decode flags the whole block.
+        column = self.rejected[leaving + 1][ZERO_ROWS:ZERO_ROWS + INFO_COLUMNS]
+        flags = flags | column.any()
         return leaving, block, flags
 
 
