@@ -367,15 +367,17 @@ given in the following table.
 ===============  ===========================================================
 Columns          ``h[j]``
 ===============  ===========================================================
-0 to 118         the 119 smallest 9-bit values with an odd number of ones,
-                 at least three, in ascending order (7, 11, 13, 14, 19, ...,
-                 248, 251, 253)
+0 to 118         the 119 smallest 9-bit values with bit 8 set and an odd
+                 number of ones, at least three, in ascending order (259,
+                 261, 262, 265, 266, ..., 491, 493, 494)
 119 to 127       ``2^(j-119)``
 ===============  ===========================================================
 
 Every column is distinct and has an odd weight, so the minimum distance is
-4. Parity bit ``v[119+i]`` is the XOR of ``v[j]`` over ``j < 119`` with bit
-``i`` of ``h[j]`` set, and the syndrome of every codeword is zero.
+4. Row 8 covers every information bit, so ``v[127]`` is their parity and no
+line bit is constant. Parity bit ``v[119+i]`` is the XOR of ``v[j]`` over
+``j < 119`` with bit ``i`` of ``h[j]`` set, and the syndrome of every
+codeword is zero.
 
 Bit ``v[b]`` of inner codeword ``w`` is FEC data bit ``128*w + b``. The FEC
 data of a staircase frame starts at data bit 128, right after the FAW, so

@@ -33,15 +33,15 @@ package yf_ham_sd_pkg;
   // ===========================================================================
   // Check columns
   // ===========================================================================
-  // Columns below HAM_K are the odd values of weight three or more in
-  // ascending order, and the parity columns are the unit vectors.
+  // Columns below HAM_K are the values with the top bit set and an odd weight
+  // of three or more, ascending, and the parity columns are unit vectors.
   function automatic ham_syndrome_t ham_column(int unsigned position);
     int unsigned index = 0;
     int unsigned weight;
     if (position >= HAM_K) begin
       return ham_syndrome_t'(1 << (position - HAM_K));
     end
-    for (int unsigned value = 0; value < 2 ** HAM_PARITY_W; value++) begin
+    for (int unsigned value = 2 ** (HAM_PARITY_W - 1); value < 2 ** HAM_PARITY_W; value++) begin
       weight = 0;
       for (int unsigned i = 0; i < HAM_PARITY_W; i++) begin
         weight += (value >> i) & 1;

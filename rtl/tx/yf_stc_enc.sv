@@ -50,8 +50,8 @@ module yf_stc_enc
   // ===========================================================================
   // Hamming(128,119) check matrix
   // ===========================================================================
-  // Column j < 119 is the j-th smallest 9-bit value with an odd weight of at
-  // least three, and columns 119 to 127 are the unit vectors.
+  // Column j < 119 is the j-th smallest 9-bit value with bit 8 set and an odd
+  // weight of at least three, and columns 119 to 127 are the unit vectors.
   typedef logic [HAM_PARITY_W-1:0][HAM_K-1:0] ham_masks_t;
 
   function automatic ham_masks_t build_ham_masks();
@@ -63,7 +63,7 @@ module yf_stc_enc
     column = 0;
     for (int unsigned candidate = 0; candidate < 2 ** HAM_PARITY_W; candidate++) begin
       value = HAM_PARITY_W'(candidate);
-      if (column < HAM_K && $countones(value) >= 3 && $countones(value) % 2 == 1) begin
+      if (column < HAM_K && value[HAM_PARITY_W-1] && $countones(value) inside {3, 5, 7, 9}) begin
         for (int unsigned i = 0; i < HAM_PARITY_W; i++) begin
           masks[i][column] = value[i];
         end

@@ -190,9 +190,11 @@ def stc_components_from_blocks(blocks, complete):
 @lru_cache(maxsize=None)
 def inner_check_matrix():
     """The 9 x 128 check matrix H of the inner code."""
-    odd = [value for value in range(1 << HAM_PARITY_W) if bin(value).count("1") % 2 == 1 and bin(value).count("1") >= 3]
+    top = 1 << (HAM_PARITY_W - 1)
+    odd = [value for value in range(1 << HAM_PARITY_W)
+           if value & top and bin(value).count("1") % 2 == 1 and bin(value).count("1") >= 3]
     columns = odd[:HAM_K] + [1 << row for row in range(HAM_PARITY_W)]
-    if columns[:5] != [7, 11, 13, 14, 19] or columns[HAM_K - 3:HAM_K] != [248, 251, 253]:
+    if columns[:5] != [259, 261, 262, 265, 266] or columns[HAM_K - 3:HAM_K] != [491, 493, 494]:
         raise AssertionError("inner check matrix columns differ from the examples of the specification")
     if len(set(columns)) != HAM_N:
         raise AssertionError("inner check matrix columns are not distinct")

@@ -112,7 +112,8 @@ class StaircaseEncoder:
 @lru_cache(maxsize=None)
 def inner_columns():
     """h[j] of the check matrix, 128 values."""
-    odd = [value for value in range(1 << HAM_PARITY_W) if bin(value).count("1") % 2 and bin(value).count("1") >= 3]
+    top = 1 << (HAM_PARITY_W - 1)
+    odd = [value for value in range(top, 1 << HAM_PARITY_W) if bin(value).count("1") % 2 and bin(value).count("1") >= 3]
     return tuple(odd[:HAM_K] + [1 << i for i in range(HAM_PARITY_W)])
 
 
