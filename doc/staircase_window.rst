@@ -452,17 +452,17 @@ First tile row            1        tile row 0 of a block that starts a frame
 
 The budget from ``i_line_rx_llr`` to ``o_rx_tdata`` with the line valid in
 every cycle is given in the following table. The window entry runs from the
-first line beat of a host beat to the egress read of its last bits, over the
-239 host beats of every block of a frame, and it was measured by ``make
-schedule``. The other entries are allocations for the framer and egress
-designs.
+first line beat of a host beat to the beat in which it leaves the egress
+tile rows, one host beat per beat and no earlier than the beat after the
+read of its last bits. It is the worst case over the 239 host beats of every
+block of a frame, measured by ``make schedule``. The other entries are
+allocations for the framer and egress designs.
 
 ==============================================  =======  ===========
 Step                                            Cycles   Kind
 ==============================================  =======  ===========
 Input register, realignment, pilot removal      6        allocation
-Window, Hamming decoding included               1765     measured
-D and G read data                               1        schedule
+Window, Hamming decoding included               1766     measured
 Final check, flags and counts                   4        allocation
 Host beat assembly and descrambler              12       allocation
 Output register and RX FIFO                     4        allocation
@@ -471,8 +471,10 @@ Limit (line in to host out, staircase mode)     2304
 Margin                                          512
 ==============================================  =======  ===========
 
-The window entry ranges from 1725 to 1765 beats over the host beats of a
-frame. It is fixed because every access sits at a fixed beat.
+The window entry ranges from 1735 to 1766 beats over the host beats of a
+frame, and the egress read of the last bits of a host beat comes 1725 to
+1765 beats after its first line beat. Both are fixed because every access
+sits at a fixed beat.
 
 11. Storage and checks
 ======================

@@ -42,7 +42,7 @@ HOST_PER_BLOCK = BLOCK_INFO_BITS // HOST_BITS
 PAIRS = 5
 LATENCY_LIMIT = 2304
 FRONT_CYCLES = 6               # input register, realignment, pilot removal
-BACK_CYCLES = 21               # read data, final check, host beat assembly, FIFO
+BACK_CYCLES = 20               # final check, host beat assembly, FIFO
 WORKERS = 2
 
 # one macro shape per array: name, words, bits, Liberty area in um2
@@ -622,23 +622,26 @@ def storage(schedule, lock, low, high):
 
 
 def latency(schedule, lock):
-    """Beats from the first line beat of a host beat to the egress read of its last bits,
-    over the blocks of one frame in the steady state."""
-    worst = 0
-    best = 1 << 30
-    for position in range(BLOCKS_PER_FRAME):
-        block = BLOCKS_PER_FRAME + position
+    """Beats from the first line beat of a host beat to the egress read of its last
+    bits, and to the beat in which it leaves egress at one host beat per beat, over
+    the blocks of one frame in the steady state."""
+    read_span = []
+    send_span = []
+    sent = None
+    for block in range(1, 2 * BLOCKS_PER_FRAME):
+        position = block % BLOCKS_PER_FRAME
         frame_base = FRAME_BEATS * (block // BLOCKS_PER_FRAME)
         for host in range(HOST_PER_BLOCK):
             first = host * HOST_BITS
-            last = first + HOST_BITS - 1
             row, column = divmod(first, INFO_COLUMNS)
             begin = frame_base + line_beat(position * BLOCK_BITS + row * COLUMNS + column)
-            end_row = last // INFO_COLUMNS
+            end_row = (first + HOST_BITS - 1) // INFO_COLUMNS
             read = lock.egress[(block, end_row // TILE)]
-            worst = max(worst, read - begin)
-            best = min(best, read - begin)
-    return best, worst
+            sent = read + 1 if sent is None else max(sent + 1, read + 1)
+            if block >= BLOCKS_PER_FRAME:
+                read_span.append(read - begin)
+                send_span.append(sent - begin)
+    return (min(read_span), max(read_span)), (min(send_span), max(send_span))
 
 
 # =============================================================================
@@ -739,10 +742,12 @@ def main():
     result, locks = run(schedule, args.frames, args.flush_block, args.flush_phase, args.gap)
     print_result("schedule", result)
     print_storage(storage(schedule, locks[0], 8, 2 * BLOCKS_PER_FRAME - 1))
-    best, worst = latency(schedule, locks[0])
+    (best, worst), (first, last) = latency(schedule, locks[0])
     print(f"first line beat of a host beat to egress read of its last bits: "
           f"{best} to {worst} beats")
-    total = FRONT_CYCLES + worst + BACK_CYCLES
+    print(f"first line beat of a host beat to the beat it leaves egress: "
+          f"{first} to {last} beats")
+    total = FRONT_CYCLES + last + BACK_CYCLES
     print(f"line in to host out with the allocations: {total} cycles, "
           f"limit {LATENCY_LIMIT}")
     passed = result.passed and total <= LATENCY_LIMIT
