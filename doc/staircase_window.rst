@@ -555,4 +555,5 @@ beats into one buffer and make the word decoder one beat slower.
 The checker does not model data values, the decoders, cycles between beats,
 the inside of ``yf_ham_sd`` and the egress, or timing closure. It proves the
 schedule of this document. ``make schedule`` runs it with ``--self-test``
-after the braided checker, on two workers, in about 40 s.
+after the braided checker, on two workers, and it took 32 to 59 s of wall
+time on a shared machine.
