@@ -27,7 +27,19 @@ MUTANT_ARGS ?=
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: check lint test elab mutants formal schedule ber ber-window synth clean
+# =============================================================================
+# Verilator simulation builds
+# =============================================================================
+# Options of the Verilator builds of make test SIM=verilator, which one build
+# of a testbench serves for every test and seed. The engines are hierarchical
+# blocks (dv/tb/yf_sim.vlt), and long functions are split, because the
+# compile time grows much faster than the length of a function.
+VERILATOR_JOBS ?= $(JOBS)
+
+export YF_VERILATOR_FLAGS := --hierarchical --output-split-cfuncs 1000 {root}/dv/tb/yf_sim.vlt
+export YF_VERILATOR_JOBS  := $(VERILATOR_JOBS)
+
+.PHONY: check lint test regress elab mutants formal schedule ber ber-window synth clean
 
 # =============================================================================
 # Full check
@@ -106,14 +118,22 @@ lint:
 # =============================================================================
 # Simulation tests
 # =============================================================================
+# make test runs the first seed of every test, and make regress runs every
+# seed (dv/tests/README.rst).
+RUN_TESTS = python3 scripts/run_tests.py -j $(JOBS) $(if $(SIM),--sim $(SIM)) \
+  $(addprefix --only ,$(ONLY))
+
 test:
-	python3 scripts/run_tests.py -j $(JOBS) $(if $(SIM),--sim $(SIM)) $(addprefix --only ,$(ONLY)) $(TEST_ARGS)
+	$(RUN_TESTS) --first-seed $(TEST_ARGS)
+
+regress:
+	$(RUN_TESTS) $(TEST_ARGS)
 
 # =============================================================================
 # Mutants
 # =============================================================================
 mutants:
-	python3 scripts/mutants.py $(MUTANT_ARGS) run -j $(JOBS)
+	python3 scripts/mutants.py run -j $(JOBS) $(MUTANT_ARGS)
 
 # =============================================================================
 # Window schedule

@@ -2,24 +2,8 @@
 # =============================================================================
 # mutants.py : draws and runs the planted test bugs of dv/mutants
 # =============================================================================
-#
-#   mutants.py draw UNIT COUNT [--test NAME]   append COUNT rows for one unit
-#   mutants.py run [-j N] [--id ID]            apply each row to a copy, run its test
-#
-# A row is one deliberate fault in one line. It is only ever applied to a copy
-# of the source tree under build/mutants/<id>/, never to the product. A row
-# whose note starts with "waived:" may survive, and at most two rows may carry
-# such a waiver. A row whose note starts with "equivalent:" may survive only if
-# the equivalence flow of Yosys proves the mutated module equal to the original.
-#
-# A drawn row is run by the unit test whose DUT is the module of its line, else
-# by the unit's test. Every seed is queued on its own, first seeds before later
-# ones and longest test first by the times of the last baseline, so the first
-# failing seed kills a row and its queued seeds are skipped. The baseline runs
-# in the same queue, and a verdict counts only where it passes.
 
 import argparse
-import concurrent.futures
 import csv
 import io
 import json
@@ -30,12 +14,12 @@ import subprocess
 import sys
 import threading
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-RUNNER = Path(__file__).resolve().parent / "run_tests.py"
-sys.path.insert(0, str(RUNNER.parent))
-import run_tests  # noqa: E402
-ROOT = RUNNER.parent.parent
+import run_tests
+
+ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 BUILD = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "note"]
@@ -43,7 +27,7 @@ HEADER = ("# Deliberate test bugs. Each row is a one-line fault that scripts/mut
           "applies to a copy of the sources under build/mutants/<id>/; the product is "
           "never changed.\n")
 MAX_WAIVERS = 2
-COPY_SKIP = {".git", "build"}
+PROOF_TIMEOUT = 1200.0
 
 # words that mark control logic: counters, state, handshakes and enables
 CONTROL = re.compile(
@@ -66,30 +50,24 @@ RESET_OPEN = re.compile(r"\bif\s*\(\s*[!~]\s*i_rst_n\s*\)")
 # =============================================================================
 def sub_first(pattern, replacement):
     compiled = re.compile(pattern)
-
-    def apply(text, in_reset):
-        return compiled.sub(replacement, text, count=1)
-    return apply
+    return lambda text, in_reset: compiled.sub(replacement, text, count=1)
 
 
 def invert_condition(text, in_reset):
     match = re.search(r"\bif\s*\(", text)
     if not match:
         return text
-    start = match.end()
     depth = 1
-    for index in range(start, len(text)):
+    for index in range(match.end(), len(text)):
         depth += {"(": 1, ")": -1}.get(text[index], 0)
         if depth == 0:
-            return text[:start] + "!(" + text[start:index] + ")" + text[index:]
+            return f"{text[:match.end()]}!({text[match.end():index]}){text[index:]}"
     return text
 
 
 def reset_value(text, in_reset):
-    if not in_reset:
-        return text
     for old, new in (("'0;", "'1;"), ("'1;", "'0;"), ("1'b0;", "1'b1;"), ("1'b1;", "1'b0;")):
-        if text.rstrip().endswith(old):
+        if in_reset and text.rstrip().endswith(old):
             return text[:text.rstrip().rfind(old)] + new
     return text
 
@@ -98,12 +76,11 @@ def hold_register(text, in_reset):
     if in_reset:
         return text
     match = re.match(r"^(\s*)(\w+_r)((?:\[[^\]]*\])*)(\s*<=\s*)(.+);\s*$", text)
-    if match and match.group(5).strip() != match.group(2) + match.group(3):
-        held = match.group(2) + match.group(3)
-        return f"{match.group(1)}{held}{match.group(4)}{held};"
+    if match and match[5].strip() != match[2] + match[3]:
+        return f"{match[1]}{match[2]}{match[3]}{match[4]}{match[2]}{match[3]};"
     match = re.match(r"^(\s*)(\w+)_nxt(\s*=\s*)(.+);\s*$", text)
-    if match and match.group(4).strip() != match.group(2) + "_r":
-        return f"{match.group(1)}{match.group(2)}_nxt{match.group(3)}{match.group(2)}_r;"
+    if match and match[4].strip() != match[2] + "_r":
+        return f"{match[1]}{match[2]}_nxt{match[3]}{match[2]}_r;"
     return text
 
 
@@ -137,50 +114,25 @@ def read_table():
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     rows = list(csv.DictReader(io.StringIO("\n".join(lines) + "\n")))
     for row in rows:
-        if set(row) != set(COLUMNS) or any(row[column] is None for column in COLUMNS):
+        if set(row) != set(COLUMNS) or None in row.values():
             raise SystemExit(f"mutants: malformed row in {TABLE}: {row}")
     return rows
 
 
-def append_rows(rows):
-    TABLE.parent.mkdir(parents=True, exist_ok=True)
-    new_file = not TABLE.is_file()
-    with open(TABLE, "a", newline="") as handle:
-        if new_file:
-            handle.write(HEADER)
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
-        if new_file:
-            writer.writeheader()
-        for row in rows:
-            writer.writerow(row)
+def read_tests(root):
+    try:
+        return {test["name"]: test for test in run_tests.read_lists(root)}
+    except run_tests.ListError as error:
+        raise SystemExit(f"mutants: cannot read the test lists, {error}")
+
+
+def modules_in(path):
+    return re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.MULTILINE)
 
 
 # =============================================================================
 # Draw
 # =============================================================================
-def unit_files(unit):
-    names = [unit] if unit.startswith("yf_") else [unit, "yf_" + unit]
-    for name in names:
-        lists = sorted((ROOT / "rtl").glob(f"*/{name}.f"))
-        if lists:
-            break
-    else:
-        raise SystemExit(f"mutants: no rtl/<dir>/{names[-1]}.f")
-    list_path = lists[0]
-    files = []
-    for raw in list_path.read_text().splitlines():
-        word = re.sub(r"(//|#).*$", "", raw).strip()
-        if not word:
-            continue
-        if word.startswith("-") or word.startswith("+"):
-            raise SystemExit(f"mutants: {list_path} holds an option, list sources only")
-        path = (list_path.parent / word).resolve()
-        if not path.is_file():
-            raise SystemExit(f"mutants: missing {path}")
-        files.append(path.relative_to(ROOT))
-    return list_path.stem, files
-
-
 def candidates(files):
     found = []
     for file in files:
@@ -191,8 +143,7 @@ def candidates(files):
             if re.match(r"`ifndef\s+SYNTHESIS", stripped):
                 in_assertions = True
             if in_assertions:
-                if stripped.startswith("`endif"):
-                    in_assertions = False
+                in_assertions = not stripped.startswith("`endif")
                 continue
             if RESET_OPEN.search(stripped):
                 in_reset = True
@@ -204,11 +155,9 @@ def candidates(files):
                 continue
             faults = [name for name, operator in OPERATORS.items()
                       if operator(code, in_reset) != code]
-            if not faults:
-                continue
-            kind = kind_of(code)
-            found.append({"file": str(file), "line": number, "code": code, "kind": kind,
-                          "faults": faults, "in_reset": in_reset})
+            if faults:
+                found.append({"file": str(file), "line": number, "code": code,
+                              "kind": kind_of(code), "faults": faults, "in_reset": in_reset})
     return found
 
 
@@ -217,80 +166,79 @@ def kind_of(code):
     match = re.match(r"^\s*(assign\s+)?([\w.]+)[^=<]*(<=|=)(?!=)", code)
     if not match or re.match(r"^\s*(if|else)\b", code):
         return "control"
-    return "control" if CONTROL.search(match.group(2)) else "datapath"
+    return "control" if CONTROL.search(match[2]) else "datapath"
 
 
 def shuffled(items, seed):
     text = "".join(f"{index}\n" for index in range(len(items)))
-    result = subprocess.run(
-        ["bash", "-c", f"shuf --random-source=<(yes {seed})"], input=text,
-        capture_output=True, text=True, check=True)
+    result = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {seed})"], input=text,
+                            capture_output=True, text=True, check=True)
     return [items[int(word)] for word in result.stdout.split()]
 
 
-def test_table():
-    try:
-        return run_tests.read_lists(ROOT)[1]
-    except run_tests.ListError as error:
-        raise SystemExit(f"mutants: cannot read the test lists, {error}")
-
-
-def row_test(item, tests, default):
+def row_test(file, tests, default):
     """The unit test whose DUT is the module of the drawn line, else the unit's test."""
-    text = (ROOT / item["file"]).read_text()
-    modules = re.findall(r"^\s*module\s+(\w+)", text, re.MULTILINE)
-    for test in tests:
+    modules = modules_in(ROOT / file)
+    for test in tests.values():
         if test["dut"] in modules and not test["known"]:
             try:
-                sources = run_tests.expand_sources(test, ROOT)
+                if str((ROOT / file).resolve()) in run_tests.expand_sources(test, ROOT):
+                    return test["name"]
             except run_tests.ListError:
                 continue
-            if str((ROOT / item["file"]).resolve()) in sources:
-                return test["name"]
     return default
 
 
 def draw(options):
-    unit, files = unit_files(options.unit)
+    names = [options.unit] if options.unit.startswith("yf_") else [options.unit,
+                                                                   "yf_" + options.unit]
+    lists = [path for name in names for path in sorted((ROOT / "rtl").glob(f"*/{name}.f"))]
+    if not lists:
+        raise SystemExit(f"mutants: no rtl/<dir>/{names[-1]}.f")
+    unit = lists[0].stem
+    try:
+        files = [Path(word).relative_to(ROOT)
+                 for word in run_tests.expand_list(lists[0], ROOT, [], set())]
+    except (run_tests.ListError, ValueError) as error:
+        raise SystemExit(f"mutants: {lists[0]} holds an option or a missing source, {error}")
+    tests = read_tests(ROOT)
+    if options.test and options.test not in tests:
+        raise SystemExit(f"mutants: no test {options.test} in dv/tests/*.list")
     short = unit[3:] if unit.startswith("yf_") else unit
-    tests = test_table()
-    names = [test["name"] for test in tests]
-    if options.test:
-        if options.test not in names:
-            raise SystemExit(f"mutants: no test {options.test} in dv/tests/*.list")
-        test = options.test
-    else:
-        matching = [name for name in names if short in name]
-        test = matching[0] if matching else None
+    test = options.test or next((name for name in tests if short in name), None)
 
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    drawn_before = sum(row["unit"] == unit for row in rows)
     pool = [item for item in candidates(files) if (item["file"], str(item["line"])) not in taken]
-    wanted = {"control": options.count // 2, "datapath": options.count - options.count // 2}
-    seed = f"{unit}{drawn_before}"
-
+    seed = f"{unit}{sum(row['unit'] == unit for row in rows)}"
     picked = []
-    for kind, count in wanted.items():
+    for kind, count in (("control", options.count // 2),
+                        ("datapath", options.count - options.count // 2)):
         group = shuffled([item for item in pool if item["kind"] == kind], seed + kind)
         if len(group) < count:
             raise SystemExit(f"mutants: {unit} has {len(group)} {kind} lines left, {count} wanted")
-        picked.extend(group[:count])
+        picked += group[:count]
 
     next_id = 1 + max([int(row["id"][1:]) for row in rows if row["id"][1:].isdigit()] or [0])
     new_rows = []
-    for item in picked:
+    for number, item in enumerate(picked, next_id):
         fault = shuffled(item["faults"], f"{seed}{item['file']}{item['line']}")[0]
-        new_text = OPERATORS[fault](item["code"], item["in_reset"])
-        killer = test if options.test else row_test(item, tests, test)
+        killer = options.test or row_test(item["file"], tests, test)
         if killer is None:
             raise SystemExit(f"mutants: no test for {item['file']}, give --test")
         new_rows.append({
-            "id": f"m{next_id:03d}", "unit": unit, "file": item["file"],
+            "id": f"m{number:03d}", "unit": unit, "file": item["file"],
             "line": str(item["line"]), "kind": item["kind"], "old": item["code"].strip(),
-            "new": new_text.strip(), "test": killer, "note": ""})
-        next_id += 1
-    append_rows(new_rows)
+            "new": OPERATORS[fault](item["code"], item["in_reset"]).strip(), "test": killer,
+            "note": ""})
+
+    new_file = not TABLE.is_file()
+    with open(TABLE, "a", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        if new_file:
+            handle.write(HEADER)
+            writer.writeheader()
+        writer.writerows(new_rows)
     for row in new_rows:
         print(f"{row['id']}  {row['kind']:<9}{row['file']}:{row['line']}  {row['old']}  ->  "
               f"{row['new']}")
@@ -302,30 +250,21 @@ def draw(options):
 # =============================================================================
 def copy_tree(target):
     shutil.rmtree(target, ignore_errors=True)
-    target.mkdir(parents=True)
-    for item in ROOT.iterdir():
-        if item.name in COPY_SKIP:
-            continue
-        if item.is_dir():
-            shutil.copytree(item, target / item.name, symlinks=True)
-        else:
-            shutil.copy2(item, target / item.name)
+    shutil.copytree(ROOT, target, symlinks=True, ignore=lambda folder, names: [
+        name for name in names if folder == str(ROOT) and name in (".git", "build")])
 
 
 def test_runner(root, timeout):
     options = argparse.Namespace(sim=os.environ.get("SIM") or "default", random_init=False,
                                  timeout=timeout, build_dir=root / "build" / "test")
     try:
-        return run_tests.Runner(options, root), {
-            test["name"]: test for test in run_tests.read_lists(root)[1]}
+        return run_tests.Runner(options, root)
     except run_tests.ListError as error:
         raise SystemExit(f"mutants: {error}")
 
 
 def verdict(results):
     outcomes = {result["outcome"] for result in results}
-    if not results:
-        return "error", "no run"
     if "build" in outcomes:
         return "no build", "the copy does not build"
     # a simulator stopped by a signal (the kernel's out-of-memory killer) is no kill
@@ -344,117 +283,102 @@ def verdict(results):
     return "error", "; ".join(f"{r['phase']}: {r['reason']}" for r in results if r["reason"])
 
 
+class Baseline:
+    """Runs each seed of a test once on the unchanged copy, when a row first needs it."""
+
+    def __init__(self, root, tests, timeout):
+        copy_tree(root)
+        self.runner = test_runner(root, timeout)
+        self.tests = tests
+        self.lock = threading.Lock()
+        self.runs = {}
+
+    def result(self, name, seed):
+        with self.lock:
+            owner = (name, seed) not in self.runs
+            if owner:
+                self.runs[name, seed] = {"done": threading.Event()}
+            entry = self.runs[name, seed]
+        if owner:
+            entry["result"] = self.runner.run(self.tests[name], seed)
+            entry["done"].set()
+        entry["done"].wait()
+        return entry["result"]
+
+
 class Mutant:
-    def __init__(self, row, timeout):
+    def __init__(self, row, test, baseline, timeout):
         self.row = row
+        self.test = test
+        self.baseline = baseline
         self.timeout = timeout
         self.root = BUILD / row["id"]
         self.lock = threading.Lock()
         self.prepared = False
         self.runner = None
-        self.tests = {}
         self.results = []
-        self.pending = 0
-        self.outcome = None
-        self.proof = None
-        self.proof_done = threading.Event()
+        self.outcome = None if test else ("error", f"no test {row['test']}")
+        self.proof = ""
 
     def prepare(self):
-        """Copy the tree and apply the fault, once."""
+        """Copies the tree and applies the fault, once."""
         with self.lock:
-            if self.prepared:
-                return self.outcome is None
-            self.prepared = True
-            copy_tree(self.root)
-            path = self.root / self.row["file"]
-            if not path.is_file():
-                self.outcome = ("error", f"missing {self.row['file']}")
-                return False
-            lines = path.read_text().splitlines(keepends=True)
-            index = int(self.row["line"]) - 1
-            if index >= len(lines) or lines[index].strip() != self.row["old"]:
-                self.outcome = ("stale", f"line {self.row['line']} no longer reads as drawn")
-                return False
-            indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-            ending = "\n" if lines[index].endswith("\n") else ""
-            lines[index] = indent + self.row["new"] + ending
-            path.write_text("".join(lines))
-            self.runner, self.tests = test_runner(self.root, self.timeout)
-            if self.row["test"] not in self.tests:
-                self.outcome = ("error", f"no test {self.row['test']}")
-                return False
-            return True
+            if not self.prepared:
+                self.prepared = True
+                copy_tree(self.root)
+                path = self.root / self.row["file"]
+                lines = path.read_text().splitlines(keepends=True) if path.is_file() else []
+                index = int(self.row["line"]) - 1
+                if index >= len(lines) or lines[index].strip() != self.row["old"]:
+                    self.outcome = ("stale", f"line {self.row['line']} no longer reads as drawn")
+                else:
+                    text = lines[index]
+                    lines[index] = (text[:len(text) - len(text.lstrip())] + self.row["new"]
+                                    + ("\n" if text.endswith("\n") else ""))
+                    path.write_text("".join(lines))
+                    self.runner = test_runner(self.root, self.timeout)
+            return self.outcome is None
 
-    def decided(self):
-        with self.lock:
-            return self.outcome is not None
+    def run_seed(self, seed):
+        """Runs one seed, and returns the final outcome when this seed decided it."""
+        if self.outcome is not None or not self.prepare():
+            return None
+        result = self.runner.run(self.test, seed)
 
-    def add(self, result):
-        """Keep one seed's result; the first failing seed decides a kill."""
+        # a seed counts only where the unchanged copy passes it
+        if self.baseline.result(self.test["name"], seed)["outcome"] != "pass":
+            result = dict(result, outcome="baseline", phase="baseline",
+                          reason=f"baseline of seed {seed} does not pass")
         with self.lock:
             self.results.append(result)
-            self.pending -= 1
             if self.outcome is not None:
-                return False
+                return None
             status, reason = verdict(self.results)
-            if status in ("killed", "no build"):
-                self.outcome = (status, reason)
-                return True
-            if self.pending == 0:
-                self.outcome = (status, reason)
-                return True
-            return False
-
-    def compiled(self):
+            if status not in ("killed", "no build") and len(self.results) < len(self.test["seeds"]):
+                return None
+            self.outcome = (status, reason)
         mutated = str((self.root / self.row["file"]).resolve())
-        for result in self.results:
-            files = Path(result["dir"]) / "files.f"
-            if files.is_file() and mutated in files.read_text().split():
-                return True
-        return False
+        if status in ("killed", "survived") and not any(
+                mutated in (Path(result["dir"]) / "files.f").read_text().split()
+                for result in self.results if (Path(result["dir"]) / "files.f").is_file()):
+            return "error", "the test does not compile the mutated file"
+        if status == "survived" and self.proof:
+            return status, self.proof
+        return status, reason
 
-
-def run_mutant_seed(mutant, seed):
-    """One seed of one mutant; returns the final outcome when this seed decided it."""
-    if mutant.decided() or not mutant.prepare():
+    def run_proof(self, submit):
+        """Proves a row noted as equivalent, and queues its seeds only when that fails."""
+        if not self.prepare():
+            return self.outcome
+        proved, self.proof = prove_equivalent(self.row)
+        if proved:
+            self.outcome = ("equivalent", self.proof)
+            return self.outcome
+        for seed in self.test["seeds"]:
+            submit(seed)
         return None
-    result = mutant.runner.run(mutant.tests[mutant.row["test"]], seed)
-    if not mutant.add(result):
-        return None
-    status, reason = mutant.outcome
-    if status in ("killed", "survived") and not mutant.compiled():
-        status, reason = "error", "the test does not compile the mutated file"
-    if status == "survived" and mutant.row["note"].startswith("equivalent:"):
-        mutant.proof_done.wait()
-        proved, why = mutant.proof
-        status, reason = ("equivalent", why) if proved else ("survived", why)
-    return status, reason
 
 
-def run_mutant_proof(mutant):
-    """Equivalence proof of a row noted as equivalent, run beside its seeds."""
-    try:
-        if mutant.prepare():
-            mutant.proof = prove_equivalent(mutant.row, PROOF_TIMEOUT)
-        else:
-            mutant.proof = (False, "no copy to prove")
-    finally:
-        mutant.proof_done.set()
-
-
-def flat_sources(list_path):
-    """Source files of a .f list, with nested -F lists expanded."""
-    files = []
-    for raw in list_path.read_text().splitlines():
-        words = re.sub(r"(//|#).*$", "", raw).split()
-        if len(words) == 2 and words[0] in ("-F", "-f"):
-            files += flat_sources((list_path.parent / words[1]).resolve())
-        elif len(words) == 1:
-            files.append((list_path.parent / words[0]).resolve())
-    return files
-
-
-PROOF_TIMEOUT = 1200.0
 # Each side is read on its own with every other module as a black box, so only
 # the mutated module is elaborated, and the two reads run at the same time. The
 # reader lowers the processes itself. A second proc pass spends minutes in
@@ -484,45 +408,48 @@ equiv_status -assert
 RESIZE = re.compile(r"Resizing cell port \S+ from (\d+) bits to (\d+) bits")
 
 
-def prove_equivalent(row, timeout):
+def prove_equivalent(row):
     """Formal equivalence of the mutated module with the original one."""
     gold_root = BUILD / "baseline"
     gate_root = BUILD / row["id"]
-    match = re.search(r"^\s*module\s+(\w+)", (gold_root / row["file"]).read_text(), re.MULTILINE)
-    if not match:
+    modules = modules_in(gold_root / row["file"])
+    if not modules:
         return False, "no module in the mutated file"
-    module = match.group(1)
+    module = modules[0]
     work = gate_root / "equivalence"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     env = dict(os.environ, TMPDIR="/tmp")
-    deadline = time.monotonic() + timeout
+    deadline = time.monotonic() + PROOF_TIMEOUT
+
+    def yosys(name):
+        return subprocess.Popen(["yosys", "-q", "-l", str(work / f"{name}.log"),
+                                 str(work / f"{name}.ys")], stdout=subprocess.DEVNULL,
+                                stderr=subprocess.DEVNULL, env=env)
+
+    def finished(processes):
+        try:
+            for process in processes:
+                process.wait(timeout=max(1.0, deadline - time.monotonic()))
+            return True
+        except subprocess.TimeoutExpired:
+            for process in processes:
+                process.kill()
+                process.wait()
+            return False
 
     # both reads at once
-    processes = {}
+    reads = {}
     for side, root in (("gold", gold_root), ("gate", gate_root)):
-        files = flat_sources(root / "rtl" / "yf_top.f")
-        modules = []
-        for file in files:
-            modules += re.findall(r"^\s*module\s+(\w+)", file.read_text(), re.MULTILINE)
-        blackboxes = " ".join(f"--blackboxed-module {name}" for name in modules
-                              if name != module)
-        script = work / f"{side}.ys"
-        script.write_text(EQUIVALENCE_READ.format(
-            blackboxes=blackboxes, files=" ".join(map(str, files)), module=module,
-            side=side, output=work / f"{side}.il"))
-        processes[side] = subprocess.Popen(
-            ["yosys", "-q", "-l", str(work / f"{side}.log"), str(script)],
-            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, env=env)
-    try:
-        for process in processes.values():
-            process.wait(timeout=max(1.0, deadline - time.monotonic()))
-    except subprocess.TimeoutExpired:
-        for process in processes.values():
-            process.kill()
-            process.wait()
+        files = run_tests.expand_list(root / "rtl" / "yf_top.f", root, [], set())
+        others = {name for file in files for name in modules_in(Path(file))} - {module}
+        (work / f"{side}.ys").write_text(EQUIVALENCE_READ.format(
+            blackboxes=" ".join(f"--blackboxed-module {name}" for name in sorted(others)),
+            files=" ".join(files), module=module, side=side, output=work / f"{side}.il"))
+        reads[side] = yosys(side)
+    if not finished(reads.values()):
         return False, "equivalence check timed out"
-    for side, process in processes.items():
+    for side, process in reads.items():
         if process.returncode != 0:
             return False, f"equivalence not proven, the {side} read failed"
         # a black box port narrower than its net would hide the dropped bits
@@ -530,33 +457,18 @@ def prove_equivalent(row, timeout):
             if int(narrow) < int(wide):
                 return False, "equivalence not proven, a black box port drops bits"
 
-    script = work / "equivalence.ys"
-    script.write_text(EQUIVALENCE.format(gold=work / "gold.il", gate=work / "gate.il"))
-    try:
-        process = subprocess.run(
-            ["yosys", "-q", "-l", str(work / "equivalence.log"), str(script)],
-            capture_output=True, text=True, env=env,
-            timeout=max(1.0, deadline - time.monotonic()))
-    except subprocess.TimeoutExpired:
+    (work / "equivalence.ys").write_text(EQUIVALENCE.format(gold=work / "gold.il",
+                                                            gate=work / "gate.il"))
+    process = yosys("equivalence")
+    if not finished([process]):
         return False, "equivalence check timed out"
-    log = (work / "equivalence.log").read_text() if (work / "equivalence.log").is_file() else ""
-    if process.returncode == 0 and "Equivalence successfully proven!" in log:
+    log = work / "equivalence.log"
+    if process.returncode == 0 and "Equivalence successfully proven!" in log.read_text():
         return True, f"proved equivalent to the original {module}"
     return False, "equivalence not proven"
 
 
-def expected_seconds(tests, history):
-    """Seconds of one seed from the last run, else a guess from the testbench."""
-    seconds = {}
-    for name, test in tests.items():
-        guess = 600.0 if test["top"] == "tb_top" else 60.0
-        seconds[name] = float(history.get(name, guess))
-    return seconds
-
-
 def run(options):
-    global PROOF_TIMEOUT
-    PROOF_TIMEOUT = options.proof_timeout
     started = time.monotonic()
     rows = read_table()
     if not rows:
@@ -566,34 +478,23 @@ def run(options):
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: FAILED, {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
         return 1
-    if options.id:
-        rows = [row for row in rows if row["id"] in options.id]
+    rows = [row for row in rows if not options.id or row["id"] in options.id]
 
-    # baseline copy, every seed of every test in use must pass
-    baseline_root = BUILD / "baseline"
-    copy_tree(baseline_root)
-    baseline_runner, tests = test_runner(baseline_root, options.timeout)
+    tests = read_tests(ROOT)
+    baseline = Baseline(BUILD / "baseline", tests, options.timeout)
     history_path = BUILD / "seconds.json"
     history = json.loads(history_path.read_text()) if history_path.is_file() else {}
-    seconds = expected_seconds(tests, history)
-    names = sorted({row["test"] for row in rows if row["test"] in tests})
-    baseline = {name: [] for name in names}
 
-    # longest first, and the first seed of every run before any second seed
-    jobs = []
-    for name in names:
-        for index, seed in enumerate(tests[name]["seeds"]):
-            jobs.append(((index, -seconds[name], 0, name), ("baseline", name, seed)))
-    mutants = [Mutant(row, options.timeout) for row in rows]
-    for order, mutant in enumerate(mutants):
-        test = tests.get(mutant.row["test"])
-        if test is None:
-            mutant.outcome = ("error", f"no test {mutant.row['test']}")
-            continue
-        mutant.pending = len(test["seeds"])
-        for index, seed in enumerate(test["seeds"]):
-            jobs.append(((index, -seconds[test["name"]], 1, order), ("mutant", mutant, seed)))
-    jobs.sort(key=lambda job: job[0])
+    # longest first, and the first seed of every row before any second seed
+    def seconds(name):
+        return history.get(name, 600.0 if tests[name]["top"] == "tb_top" else 60.0)
+
+    mutants = [Mutant(row, tests.get(row["test"]), baseline, options.timeout) for row in rows]
+    proving = [mutant for mutant in mutants
+               if mutant.test and mutant.row["note"].startswith("equivalent:")]
+    jobs = sorted(((index, -seconds(mutant.test["name"]), order), mutant, seed)
+                  for order, mutant in enumerate(mutants) if mutant.test and mutant not in proving
+                  for index, seed in enumerate(mutant.test["seeds"]))
 
     outcomes = {}
     lock = threading.Lock()
@@ -601,81 +502,69 @@ def run(options):
     def report(mutant, status, reason):
         row = mutant.row
         with lock:
-            outcomes[row["id"]] = (row, status, reason)
+            outcomes[row["id"]] = (status, reason)
             print(f"{status.upper():<11}{row['id']}  {row['unit']:<12}{row['kind']:<9}"
                   f"{row['file']}:{row['line']}  {row['test']}: {reason}", flush=True)
 
     def work(job):
-        if job[0] == "baseline":
-            result = baseline_runner.run(tests[job[1]], job[2])
-            with lock:
-                baseline[job[1]].append(result)
-            return
-        outcome = run_mutant_seed(job[1], job[2])
+        _, mutant, seed = job
+        outcome = mutant.run_seed(seed)
         if outcome is not None:
-            report(job[1], *outcome)
+            report(mutant, *outcome)
 
     for mutant in mutants:
         if mutant.outcome is not None:
             report(mutant, *mutant.outcome)
-    # proofs run in their own pool from the start, beside the seeds
-    proving = [mutant for mutant in mutants
-               if mutant.outcome is None and mutant.row["note"].startswith("equivalent:")]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs // 2)) as proofs, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        proof_futures = [proofs.submit(run_mutant_proof, mutant) for mutant in proving]
-        for future in [pool.submit(work, job) for _, job in jobs]:
-            future.result()
-        for future in proof_futures:
-            future.result()
 
-    # a verdict counts only where the baseline of its test passes
-    broken = set()
-    for name in names:
-        results = baseline[name]
-        if not results or any(result["outcome"] != "pass" for result in results):
-            broken.add(name)
-            reasons = "; ".join(f"seed {r['seed']} {r['outcome']} {r['phase']}: {r['reason']}"
-                                for r in results if r["outcome"] != "pass")
-            print(f"BASELINE-FAIL {name}: {reasons}")
+    # A row noted as equivalent is proved first, in a pool of its own beside
+    # the seeds, and simulated only when the proof fails. The proof pool ends
+    # first, so that the seeds it queues still find the other pool open.
+    futures = []
+
+    def prove(mutant):
+        outcome = mutant.run_proof(lambda seed: futures.append(
+            pool.submit(work, (None, mutant, seed))))
+        if outcome is not None:
+            report(mutant, *outcome)
+
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        with ThreadPoolExecutor(max_workers=max(1, options.jobs // 2)) as proofs:
+            futures += [proofs.submit(prove, mutant) for mutant in proving]
+            futures += [pool.submit(work, job) for job in jobs]
+    for future in futures:
+        future.result()
+
+    for (name, seed), entry in sorted(baseline.runs.items()):
+        result = entry["result"]
+        if result["outcome"] == "pass":
+            print(f"BASELINE      {name} seed {seed} passes")
+            history[name] = max(history.get(name, 0.0), result["seconds"])
         else:
-            print(f"BASELINE      {name} passes")
-            history[name] = max(result["seconds"] for result in results)
+            print(f"BASELINE-FAIL {name} seed {seed}: {result['outcome']} {result['phase']}: "
+                  f"{result['reason']}")
     history_path.parent.mkdir(parents=True, exist_ok=True)
     history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
-    final = []
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "not killed": 0}
     for mutant in mutants:
-        if mutant.row["id"] in outcomes:
-            row, status, reason = outcomes[mutant.row["id"]]
+        row = mutant.row
+        status, reason = outcomes.get(row["id"]) or mutant.outcome or ("error", "no run")
+        if status == "survived" and row["note"].startswith("waived:"):
+            print(f"waived     {row['id']}  {row['note']}")
+            counts["waived"] += 1
+        elif status in ("killed", "equivalent"):
+            counts[status] += 1
         else:
-            row, (status, reason) = mutant.row, mutant.outcome or ("error", "no run")
-            report(mutant, status, reason)
-        if row["test"] in broken:
-            status, reason = "error", "baseline does not pass"
-            print(f"{'ERROR':<10}{row['id']}  {row['unit']}  {row['test']}: {reason}")
-        final.append((row, status, reason))
-
-    killed = sum(status == "killed" for _, status, _ in final)
-    equivalent = sum(status == "equivalent" for _, status, _ in final)
-    waived_survivors = [row for row, status, _ in final
-                        if status == "survived" and row["note"].startswith("waived:")]
-    failed = len(final) - killed - equivalent - len(waived_survivors)
-    for row in waived_survivors:
-        print(f"waived    {row['id']}  {row['note']}")
-    for row, status, reason in final:
-        if status not in ("killed", "equivalent") and row not in waived_survivors:
             print(f"NOT KILLED {row['id']}  {status}: {reason}")
-    print(f"mutants: {killed} killed, {equivalent} proved equivalent, {failed} not killed, "
-          f"{len(waived_survivors)} waived, {time.monotonic() - started:.0f} s")
-    return 0 if failed == 0 else 1
+            counts["not killed"] += 1
+    print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+          f"{counts['not killed']} not killed, {counts['waived']} waived, "
+          f"{time.monotonic() - started:.0f} s")
+    return 0 if counts["not killed"] == 0 else 1
 
 
 def main():
-    global ROOT, TABLE, BUILD
     parser = argparse.ArgumentParser(description="Planted test bugs on copies of the sources.")
-    parser.add_argument("--root", type=Path, default=ROOT, help="repository tree")
-    parser.add_argument("--table", type=Path, help="table (default dv/mutants/mutants.csv)")
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw", help="append rows for one unit")
     draw_parser.add_argument("unit")
@@ -686,18 +575,13 @@ def main():
     run_parser.add_argument("--id", action="append", help="run only this row (repeatable)")
     run_parser.add_argument("--timeout", type=float, default=3600.0,
                             help="wall-clock seconds for each step of a test")
-    run_parser.add_argument("--proof-timeout", type=float, default=PROOF_TIMEOUT,
-                            help="wall-clock seconds for each equivalence proof")
     options = parser.parse_args()
-    ROOT = options.root.resolve()
-    TABLE = (options.table or ROOT / "dv" / "mutants" / "mutants.csv").resolve()
-    BUILD = ROOT / "build" / "mutants"
-    if options.command == "draw":
-        if options.count < 2:
-            raise SystemExit("mutants: draw at least 2 rows, half control and half datapath")
-        draw(options)
-        return 0
-    return run(options)
+    if options.command == "run":
+        return run(options)
+    if options.count < 2:
+        raise SystemExit("mutants: draw at least 2 rows, half control and half datapath")
+    draw(options)
+    return 0
 
 
 if __name__ == "__main__":
