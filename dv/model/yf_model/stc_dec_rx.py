@@ -88,8 +88,7 @@ class Window:
     """Six blocks. Every new block decodes the five pairs oldest first.
 
     Pair j holds the row components of block j, whose first 512 bits are the
-    columns of block j-1. Bits of the two zero rows and of the zero block
-    B(-1) are not stored, so corrections there are dropped.
+    columns of block j-1.
     """
 
     def __init__(self):
@@ -102,7 +101,20 @@ class Window:
     def decode_pair(self, index):
         previous = self.blocks[index - 1]
         block = self.blocks[index]
-        word, _, fail, _ = stc_dec.decode(components(previous, block))
+        received = components(previous, block)
+        word, mask, fail, _ = stc_dec.decode(received)
+
+        # A correction of a bit known to be zero (the two zero rows, or the
+        # history block before pair 0) proves a miscorrection, so the
+        # component is rejected and keeps its word.
+        known = np.zeros(received.shape, dtype=bool)
+        known[:ZERO_ROWS, :ROWS] = True
+        if index == 0:
+            known[:, :ROWS] = True
+        miscorrected = (mask.astype(bool) & known).any(axis=1)
+        word[miscorrected] = received[miscorrected]
+        fail = fail | miscorrected
+
         self.blocks[index] = word[:, ROWS:]
         if index > 0:
             previous[:, :] = word[ZERO_ROWS:, :ROWS].T
