@@ -62,8 +62,19 @@ SYNTH_MACROS := \
 SYNTH_MACRO_LIBS = $(patsubst %,$(SYNTH_MACRO_DIR)/%.lib,$(SYNTH_MACROS))
 
 # Units synthesized apart stand in a run as cells of the timing models that
-# their own runs wrote, one per corner (ss, ff).
+# their own runs wrote, one per corner (ss, ff). A run that no other run
+# takes as a box need not write its models (SYNTH_MODEL=0).
 SYNTH_BOXES ?=
+SYNTH_MODEL ?= 1
+
+# Units whose timing model cannot be written stand as black boxes without
+# one. Synthesis budgets their pins, and OpenSTA leaves paths through them
+# untimed (its warning 198).
+SYNTH_BUDGET ?=
+
+# Corners that synth-time times; a run that a lack of memory stopped at one
+# corner can be finished at the other.
+SYNTH_CORNERS ?= ss ff
 SYNTH_BOX_LIBS = $(foreach box,$(SYNTH_BOXES),$(SYNTH_BUILD)/$(box)/$(box)_$(1).lib)
 
 # OpenSTA reads plain Liberty only, so every file is unpacked once.
@@ -97,12 +108,15 @@ SYNTH_UNITS := \
 
 # The decoder parts that the top takes as boxes, each built once from the
 # whole list. The engines repeat 24 and 16 times and the window lane twice.
-SYNTH_PARTS := yf_siso yf_bch_hd_word yf_brd_win_lane
+# The model of the lane (1.8 million cells) took OpenSTA over 9 GB and was
+# stopped for lack of memory, so the lane stands as a black box.
+SYNTH_PARTS        := yf_siso yf_bch_hd_word
+SYNTH_BUDGET_PARTS := yf_brd_win_lane
 
 # =============================================================================
 # One run
 # =============================================================================
-.PHONY: synth synth-one synth-time synth-total synth-units
+.PHONY: synth synth-one synth-time synth-models synth-summary synth-total synth-units
 
 # synth-time times a netlist again without building it anew.
 synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
@@ -121,7 +135,7 @@ synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  files=$(SYNTH_FILES) sdc=$(SYNTH_SDC) out=$(SYNTH_DIR) \
 	  period=$(SYNTH_PERIOD) reset=$(SYNTH_RESET) threads=$(SYNTH_THREADS) \
 	  libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))" \
-	  macros="$(SYNTH_MACRO_LIBS) $(call SYNTH_BOX_LIBS,ss)" skip="$(SYNTH_SKIP)" pin_trees=$(SYNTH_PIN_TREES) \
+	  macros="$(SYNTH_MACRO_LIBS) $(call SYNTH_BOX_LIBS,ss)" skip="$(SYNTH_SKIP)" pin_trees=$(SYNTH_PIN_TREES) blackboxes="$(SYNTH_BUDGET)" \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || status=$$?; \
 	if (( status == 124 )); then \
 	  echo "synth: FAILED, stopped after $(SYNTH_TIMEOUT) s ($(SYNTH_DIR)/synth.log)"; exit 1; fi; \
@@ -138,7 +152,7 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 
 	@# Setup and hold at both corners on the netlist, and a timing model of
 	@# the netlist at each corner for a run that takes it as a box
-	@for corner in ss ff; do \
+	@for corner in $(SYNTH_CORNERS); do \
 	  status=0; \
 	  if [[ $$corner == ss ]]; then libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(call SYNTH_BOX_LIBS,ss)"; \
 	  else libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_FF)) $(call SYNTH_BOX_LIBS,ff)"; fi; \
@@ -152,19 +166,44 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	    echo "report_tns -max -digits 1"; \
 	    echo "report_worst_slack -min -digits 1"; \
 	    echo "report_tns -min -digits 1"; \
-	    echo "write_timing_model -library_name $(SYNTH_TOP)_$$corner $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib"; \
+	    if (( $(SYNTH_MODEL) )); then \
+	      echo "write_timing_model -library_name $(SYNTH_TOP)_$$corner $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib"; fi; \
 	    echo "exit"; } > $(SYNTH_DIR)/sta_$$corner.tcl; \
 	  timeout $(SYNTH_TIMEOUT) sta -no_init -no_splash -exit $(SYNTH_DIR)/sta_$$corner.tcl \
 	    > $(SYNTH_DIR)/sta_$$corner.rpt 2>&1 || status=$$?; \
 	  if (( status != 0 )); then \
 	    tail -20 $(SYNTH_DIR)/sta_$$corner.rpt; \
 	    echo "synth: FAILED, timing at $$corner with exit status $$status"; exit 1; fi; \
-	  if grep -E '^(Error|Warning)' $(SYNTH_DIR)/sta_$$corner.rpt | grep -v '^Warning 1212:'; then \
+	  if grep -E '^(Error|Warning)' $(SYNTH_DIR)/sta_$$corner.rpt | grep -v '^Warning 1212:' \
+	     | grep -vE '^Warning 198: .* module ($(subst $(eval) ,|,$(strip $(SYNTH_BUDGET) -))) not found'; then \
 	    echo "synth: FAILED, timing at $$corner ($(SYNTH_DIR)/sta_$$corner.rpt)"; exit 1; fi; \
-	  test -s $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib \
-	    || { echo "synth: FAILED, no timing model at $$corner"; exit 1; }; \
+	  if (( $(SYNTH_MODEL) )) && ! test -s $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib; then \
+	    echo "synth: FAILED, no timing model at $$corner"; exit 1; fi; \
 	done
 
+	@if (( $(SYNTH_MODEL) )); then $(MAKE) --no-print-directory synth-models; fi
+	@$(MAKE) --no-print-directory synth-summary
+
+# The timing models lose their clock tree paths. The netlist of a unit has no
+# clock tree, so the path is the delay of one unbuffered net (58 ns behind the
+# clock gate of yf_siso), which OpenSTA and gatesyn would take as the clock
+# latency of the box, while every run times ideal clocks.
+synth-models:
+	@for corner in ss ff; do \
+	  model=$(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib; \
+	  test -s $$model || { echo "synth: missing $$model"; exit 1; }; \
+	  awk 'depth == 0 && /^[[:space:]]*timing\(\)[[:space:]]*\{/ { block = $$0 "\n"; depth = 1; drop = 0; next } \
+	       depth > 0 { block = block $$0 "\n"; if ($$0 ~ /clock_tree_path/) drop = 1; \
+	                   line = $$0; depth += gsub(/\{/, "", line) - gsub(/\}/, "", line); \
+	                   if (depth == 0 && !drop) printf "%s", block; next } \
+	       { print }' $$model > $$model.part; \
+	  ! grep -q clock_tree_path $$model.part || { echo "synth: FAILED, clock tree path left in $$model"; exit 1; }; \
+	  grep -q 'setup_rising' $$model.part || { echo "synth: FAILED, no setup arcs left in $$model"; exit 1; }; \
+	  mv $$model.part $$model; \
+	done
+
+# The summary alone, from the reports of a run
+synth-summary:
 	@# RAM macros in the netlist with their Liberty area, and boxes
 	@: > $(SYNTH_DIR)/macros.rpt; : > $(SYNTH_DIR)/boxes.rpt; \
 	for lib in $(SYNTH_MACRO_LIBS); do \
@@ -179,7 +218,16 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	for box in $(SYNTH_BOXES); do \
 	  count=$$(grep -cE "^[[:space:]]*$$box[[:space:]]" $(SYNTH_DIR)/$(SYNTH_TOP).v || true); \
 	  (( count > 0 )) || { echo "synth: FAILED, box $$box is not in the netlist"; exit 1; }; \
-	  printf '%-24s %8d\n' $$box $$count >> $(SYNTH_DIR)/boxes.rpt; \
+	  lib=$(SYNTH_BUILD)/$$box/$${box}_ss.lib; \
+	  area=$$(awk '/^[[:space:]]*area[[:space:]]*:/ {gsub(/;/, "", $$3); print $$3; exit}' $$lib); \
+	  [[ -n $$area ]] || { echo "synth: FAILED, no area in $$lib"; exit 1; }; \
+	  printf '%-24s %8d %14.3f\n' $$box $$count $$(awk -v c=$$count -v a=$$area 'BEGIN {print c * a}') \
+	    >> $(SYNTH_DIR)/boxes.rpt; \
+	done; \
+	for box in $(SYNTH_BUDGET); do \
+	  count=$$(grep -cE "^[[:space:]]*$$box[[:space:]]" $(SYNTH_DIR)/$(SYNTH_TOP).v || true); \
+	  (( count > 0 )) || { echo "synth: FAILED, box $$box is not in the netlist"; exit 1; }; \
+	  printf '%-24s %8d %14.3f\n' $$box $$count 0 >> $(SYNTH_DIR)/boxes.rpt; \
 	done
 
 	@# Summary, which fails on any figure that cannot be read
@@ -197,6 +245,11 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  $(SYNTH_DIR)/timing.rpt); \
 	macros=$$(awk '{n += $$2} END {print n + 0}' $(SYNTH_DIR)/macros.rpt); \
 	macro_area=$$(awk '{a += $$3} END {printf "%.1f", a}' $(SYNTH_DIR)/macros.rpt); \
+	boxes=$$(awk '{n += $$2} END {print n + 0}' $(SYNTH_DIR)/boxes.rpt); \
+	box_area=$$(awk '{a += $$3} END {printf "%.1f", a}' $(SYNTH_DIR)/boxes.rpt); \
+	[[ -n $$cells && -n $$area ]] && { \
+	  cells=$$(( cells - macros - boxes )); \
+	  area=$$(awk -v a=$$area -v m=$$macro_area -v b=$$box_area 'BEGIN {printf "%.1f", a - m - b}'); }; \
 	for corner in ss ff; do \
 	  rpt=$(SYNTH_DIR)/sta_$$corner.rpt; \
 	  declare "setup_$$corner=$$(awk '$$1 == "worst" && $$3 == "max" {print $$4}' $$rpt)"; \
@@ -211,8 +264,8 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	    echo "synth: FAILED, a figure is missing from the reports of $(SYNTH_DIR)"; exit 1; }; \
 	done; \
 	(( depth > 0 )) || { echo "synth: FAILED, no critical path in $(SYNTH_DIR)/timing.rpt"; exit 1; }; \
-	{ printf '%-22s %s\n' top $(SYNTH_TOP) cells $$cells registers $$registers area_um2 $$area \
-	    macros $$macros macro_area_um2 $$macro_area \
+	{ printf '%-22s %s\n' top $(SYNTH_TOP) cells $$cells registers $$registers logic_area_um2 $$area \
+	    macros $$macros macro_area_um2 $$macro_area boxes $$boxes \
 	    setup_wns_ps $$wns setup_tns_ps $$tns estimate_slack_ps $$estimate critical_start $$start critical_end $$end \
 	    critical_cells $$depth \
 	    sta_ss_setup_ws_ps $$setup_ss sta_ss_setup_tns_ps $$setup_tns_ss \
@@ -232,21 +285,25 @@ synth:
 	  $(MAKE) --no-print-directory synth-one SYNTH_TOP=$$part SYNTH_FILES=$(FILELIST) \
 	    SYNTH_SDC=syn/yf_unit.sdc || exit 1; \
 	done
+	@for part in $(SYNTH_BUDGET_PARTS); do \
+	  $(MAKE) --no-print-directory synth-one SYNTH_TOP=$$part SYNTH_FILES=$(FILELIST) \
+	    SYNTH_SDC=syn/yf_unit.sdc SYNTH_MODEL=0 || exit 1; \
+	done
 	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(TOP) SYNTH_FILES=$(FILELIST) \
-	  SYNTH_BOXES="$(SYNTH_PARTS)"
+	  SYNTH_BOXES="$(SYNTH_PARTS)" SYNTH_BUDGET="$(SYNTH_BUDGET_PARTS)" SYNTH_MODEL=0
 	@$(MAKE) --no-print-directory synth-total
 
 # Totals of the top and its parts from the summaries of their runs
 synth-total:
 	@top=$(SYNTH_BUILD)/$(TOP); \
 	figure() { awk -v key=$$2 '$$1 == key {print $$2}' $$1/summary.txt; }; \
-	cells=$$(figure $$top cells); registers=$$(figure $$top registers); area=$$(figure $$top area_um2); \
+	cells=$$(figure $$top cells); registers=$$(figure $$top registers); area=$$(figure $$top logic_area_um2); \
 	macros=$$(figure $$top macros); macro_area=$$(figure $$top macro_area_um2); \
 	setup=$$(figure $$top sta_ss_setup_ws_ps); hold=$$(figure $$top sta_ff_hold_ws_ps); \
-	for part in $(SYNTH_PARTS); do \
+	for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
 	  count=$$(awk -v name=$$part '$$1 == name {print $$2}' $$top/boxes.rpt); \
 	  dir=$(SYNTH_BUILD)/$$part; \
-	  for value in "$$count" "$$(figure $$dir cells)" "$$(figure $$dir registers)" "$$(figure $$dir area_um2)" \
+	  for value in "$$count" "$$(figure $$dir cells)" "$$(figure $$dir registers)" "$$(figure $$dir logic_area_um2)" \
 	               "$$(figure $$dir macros)" "$$(figure $$dir macro_area_um2)" \
 	               "$$(figure $$dir sta_ss_setup_ws_ps)" "$$(figure $$dir sta_ff_hold_ws_ps)"; do \
 	    [[ -n $$value ]] || { echo "synth: FAILED, a figure of $$part is missing"; exit 1; }; \
@@ -254,14 +311,14 @@ synth-total:
 	  cells=$$(( cells + count * $$(figure $$dir cells) )); \
 	  registers=$$(( registers + count * $$(figure $$dir registers) )); \
 	  macros=$$(( macros + count * $$(figure $$dir macros) )); \
-	  area=$$(awk -v a=$$area -v n=$$count -v b=$$(figure $$dir area_um2) 'BEGIN {printf "%.1f", a + n * b}'); \
+	  area=$$(awk -v a=$$area -v n=$$count -v b=$$(figure $$dir logic_area_um2) 'BEGIN {printf "%.1f", a + n * b}'); \
 	  macro_area=$$(awk -v a=$$macro_area -v n=$$count -v b=$$(figure $$dir macro_area_um2) \
 	    'BEGIN {printf "%.1f", a + n * b}'); \
 	  setup=$$(awk -v a=$$setup -v b=$$(figure $$dir sta_ss_setup_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
 	  hold=$$(awk -v a=$$hold -v b=$$(figure $$dir sta_ff_hold_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
 	done; \
-	{ printf '%-22s %s\n' top $(TOP) parts "$(SYNTH_PARTS)" cells $$cells registers $$registers \
-	    area_um2 $$area macros $$macros macro_area_um2 $$macro_area \
+	{ printf '%-22s %s\n' top $(TOP) parts "$(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS)" cells $$cells registers $$registers \
+	    logic_area_um2 $$area macros $$macros macro_area_um2 $$macro_area \
 	    sta_ss_setup_ws_ps $$setup sta_ff_hold_ws_ps $$hold; } | tee $$top/total.txt
 	@echo "synth: $(TOP) and its parts done ($(SYNTH_BUILD))"
 

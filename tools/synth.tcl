@@ -9,6 +9,7 @@ set required {top files sdc out period reset threads libs}
 set option(macros) {}
 set option(skip) {}
 set option(pin_trees) 0
+set option(blackboxes) {}
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
@@ -97,7 +98,14 @@ set_reset_inputs $option(reset)
 # synthesis, so that the netlist timing sees the load of the macro pins.
 set_layout_estimate -figures [list pin_trees $option(pin_trees)]
 
-read_rtl -top $option(top) {*}$sources
+# Modules named in blackboxes= stay instances without a body. Without a
+# timing model their outputs count from 0.4 of the period and their inputs
+# are due at 0.6, the split of the unit constraints.
+set boxes {}
+foreach module $option(blackboxes) {
+  lappend boxes -blackbox $module
+}
+read_rtl -top $option(top) {*}$boxes {*}$sources
 read_sdc $option(sdc)
 
 # =============================================================================
