@@ -4,8 +4,8 @@
 # =============================================================================
 """Enumerate every access of the staircase decoder window and prove the schedule.
 
-The run covers start-up, whole frames, a flush in the middle of a block and a
-relock. It exits 0 only if every check passes. --self-test also runs
+The run covers start-up, whole frames and two flushes in the middle of a block,
+each followed by a relock. It exits 0 only if every check passes. --self-test also runs
 deliberately broken schedules, each of which must be caught.
 """
 
@@ -77,6 +77,8 @@ class Schedule:
     egress_rows: int = 3           # tile row buffers of the egress
     egress_period: int = 5         # periods from block arrival to its egress
     period_lead: int = 0           # beats by which a period starts ahead of its block
+    sign_handover: str = "row"     # G buffer handed to the arriving block by tile row or block
+    flush_egress: str = "complete" # host beats kept by a flush: complete, sent or started
 
     def span(self):
         """Beats from the first read to one past the last write of a decode."""
@@ -155,12 +157,13 @@ def period_start(block, schedule):
 # access: (beat, array, bank, address, write, lock, block, tile, owner), where
 # tile is (t, u) and owner names the agent, its decode and its issue
 class Lock:
-    def __init__(self, schedule, lock, base, blocks, cut):
+    def __init__(self, schedule, lock, base, blocks, cut, phase=None):
         self.schedule = schedule
         self.lock = lock
         self.base = base
         self.blocks = blocks
         self.cut = cut
+        self.phase = phase
         self.accesses = []
         self.substituted = 0
         self.cancelled = 0
@@ -269,6 +272,9 @@ class Lock:
                 beat = tile_row_ready(block, t, s)
                 if previous is not None:
                     beat = max(beat, previous + 1)
+                older = (block - s.sign_buffers, TILE_ROWS - 1)
+                if s.sign_handover == "block" and older in self.egress:
+                    beat = max(beat, self.egress[older] + 1)
                 while s.arrival_waits and beat in sign_busy:
                     beat += 1
                 previous = beat
@@ -513,6 +519,7 @@ def check_rings(life, result):
     words = defaultdict(list)
     for (word, content), (low, high) in life.items():
         words[word].append((low, high, content))
+    margins = {}
     for word, ordered in words.items():
         ordered.sort()
         for earlier, later in zip(ordered, ordered[1:]):
@@ -520,7 +527,36 @@ def check_rings(life, result):
                 result.fail("ring", f"{word[0]} bank {word[1]} address {word[2]}: block "
                             f"{later[2][1]} (lock {later[2][0]}) enters at beat {later[0]} "
                             f"before block {earlier[2][1]} leaves at {earlier[1]}")
+            margin = later[0] - earlier[1]
+            margins[word[0]] = min(margins.get(word[0], margin), margin)
             result.count("ring handovers")
+    for array, margin in margins.items():
+        result.counts[f"margin, ring handover in {array} (beats)"] = margin
+
+
+def check_occupancy(lock, low, high, result):
+    """Blocks held in each array, a block counting from its first arrival write to
+    its last egress read."""
+    for array in ("D", "G"):
+        spans = {}
+        for access in lock.accesses:
+            if access[1] != array:
+                continue
+            begin, end = spans.get(access[6], (access[0], access[0]))
+            spans[access[6]] = (min(begin, access[0]), max(end, access[0]))
+        first, last = lock.starts[low], lock.starts[high]
+        held = [0] * (last - first)
+        for begin, end in spans.values():
+            for beat in range(max(begin, first), min(end + 1, last)):
+                held[beat - first] += 1
+        most = max(held)
+        per_period = []
+        for n in range(low, high):
+            begin, end = lock.starts[n] - first, lock.starts[n + 1] - first
+            per_period.append(sum(1 for count in held[begin:end] if count == most))
+        result.counts[f"blocks held in {array}, at most"] = most
+        result.counts[f"beats per period with {most} blocks in {array}"] = \
+            f"{min(per_period)} to {max(per_period)}"
 
 
 def check_registers(locks, result):
@@ -564,6 +600,8 @@ def egress_level(lock):
     worst = 0.0
     clock = None
     for beat in sorted(lock.egress.values()):
+        if beat + lock.base >= lock.cut:
+            continue
         if clock is not None:
             level = max(0.0, level - (beat - clock) * HOST_BITS / (TILE * INFO_COLUMNS))
         level += 1
@@ -586,6 +624,47 @@ def check_buffers(schedule, locks, result):
         if level > limit:
             result.fail("buffers", f"{name} buffers hold {level:.2f} tile rows, "
                         f"{limit} provided")
+
+
+def host_beats(lock):
+    """(key, first read, last read, sent) of every host beat in egress order, in
+    lock beats, egress sending one host beat per beat."""
+    beats = []
+    sent = None
+    for block in range(lock.blocks - 1):
+        for host in range(HOST_PER_BLOCK):
+            first_row = host * HOST_BITS // INFO_COLUMNS
+            end_row = (host * HOST_BITS + HOST_BITS - 1) // INFO_COLUMNS
+            first = lock.egress[(block, first_row // TILE)] + lock.base
+            last = lock.egress[(block, end_row // TILE)] + lock.base
+            sent = last + 1 if sent is None else max(sent + 1, last + 1)
+            beats.append(((block, host), first, last, sent))
+    return beats
+
+
+def check_flush(schedule, locks, result):
+    """A flush delivers every host beat whose last bits egress has read, and no other."""
+    drains = []
+    for lock in locks:
+        if lock.phase is None:
+            continue
+        beats = host_beats(lock)
+        complete = {key for key, first, last, sent in beats if last < lock.cut}
+        left = {key for key, first, last, sent in beats if sent < lock.cut}
+        started = {key for key, first, last, sent in beats if first < lock.cut}
+        kept = {"complete": complete, "sent": left, "started": started}[schedule.flush_egress]
+        waiting = complete - left
+        result.counts[f"host beats waiting at a flush in period beat {lock.phase}"] = \
+            len(waiting)
+        if complete - kept:
+            result.fail("flush", f"flush in period beat {lock.phase} drops "
+                        f"{len(complete - kept)} host beats whose last bits were read")
+        if kept - complete:
+            result.fail("flush", f"flush in period beat {lock.phase} delivers "
+                        f"{len(kept - complete)} host beats not read in full")
+        drains += [sent - lock.cut for key, first, last, sent in beats if key in waiting]
+    if drains:
+        result.counts["beats to empty egress after a flush, at most"] = max(drains)
 
 
 def check_periods(schedule, result):
@@ -621,6 +700,15 @@ def storage(schedule, lock, low, high):
     return rows
 
 
+def egress_beats(schedule, lock, low, high, result):
+    """Period beats of the egress reads in the steady state."""
+    beats = []
+    for n in range(low, high):
+        block = n - schedule.egress_period
+        beats += [lock.egress[(block, t)] - lock.starts[n] for t in range(TILE_ROWS)]
+    result.counts["egress reads, period beats"] = f"{min(beats)} to {max(beats)}"
+
+
 def latency(schedule, lock):
     """Beats from the first line beat of a host beat to the egress read of its last
     bits, and to the beat in which it leaves egress at one host beat per beat, over
@@ -647,22 +735,25 @@ def latency(schedule, lock):
 # =============================================================================
 # Run
 # =============================================================================
-def run(schedule, frames, flush_block, flush_phase, gap, relock_blocks=BLOCKS_PER_FRAME):
+def run(schedule, frames, flush_block, flush_phases, gap, relock_blocks=BLOCKS_PER_FRAME):
+    """One lock per flush phase, each flushed in period frames * 8 + flush_block - 1
+    and relocked gap beats later, then a last lock of relock_blocks blocks."""
     result = Result()
     blocks = frames * BLOCKS_PER_FRAME
     check_periods(schedule, result)
     check_coverage(schedule, result)
 
-    cut = period_start(blocks + flush_block - 1, schedule) + flush_phase
-    first = Lock(schedule, 0, 0, blocks + flush_block + 1, cut).build()
-    relock = cut + gap
-    second_blocks = relock_blocks
-    second = Lock(schedule, 1, relock, second_blocks, 1 << 40).build()
-    locks = [first, second]
-    result.count("in-flight accesses cancelled by flush", first.cancelled)
-    result.count("history reads substituted", first.substituted + second.substituted)
-    result.count("pair decodes", len(first.decodes) + len(second.decodes))
-    accesses = first.accesses + second.accesses
+    locks = []
+    base = 0
+    for index, phase in enumerate(flush_phases):
+        cut = base + period_start(blocks + flush_block - 1, schedule) + phase
+        locks.append(Lock(schedule, index, base, blocks + flush_block + 1, cut, phase).build())
+        base = cut + gap
+    locks.append(Lock(schedule, len(flush_phases), base, relock_blocks, 1 << 40).build())
+    result.count("in-flight accesses cancelled by flushes", sum(lock.cancelled for lock in locks))
+    result.count("history reads substituted", sum(lock.substituted for lock in locks))
+    result.count("pair decodes", sum(len(lock.decodes) for lock in locks))
+    accesses = [access for lock in locks for access in lock.accesses]
 
     check_banks(accesses, result)
     seen, life = replay(accesses, result)
@@ -671,6 +762,7 @@ def run(schedule, frames, flush_block, flush_phase, gap, relock_blocks=BLOCKS_PE
     check_rings(life, result)
     check_registers(locks, result)
     check_buffers(schedule, locks, result)
+    check_flush(schedule, locks, result)
     return result, locks
 
 
@@ -719,12 +811,15 @@ def mutants():
         "one arrival tile row buffer": dict(arrival_rows=1),
         "egress reads every 6 beats into one buffer": dict(egress_pitch=6, egress_rows=1),
         "word decoder one beat slower": dict(word_latency=7),
+        "flush clears the egress tile rows": dict(flush_egress="sent"),
+        "flush keeps the host beat being assembled": dict(flush_egress="started"),
+        "G buffer handed over by block": dict(sign_handover="block"),
     }
 
 
 def run_fault(job):
     mutant, args = job
-    result, _ = run(mutant, 1, 1, args.flush_phase, args.gap, relock_blocks=7)
+    result, _ = run(mutant, 1, 1, args.flush_phase[-1:], args.gap, relock_blocks=7)
     return list(result.errors)
 
 
@@ -732,7 +827,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--frames", type=int, default=2, help="whole frames per lock")
     parser.add_argument("--flush-block", type=int, default=3, help="block of the flush")
-    parser.add_argument("--flush-phase", type=int, default=137, help="flush beat in its period")
+    parser.add_argument("--flush-phase", type=int, nargs="+", default=[137, 156],
+                        help="flush beat in its period, one lock each")
     parser.add_argument("--gap", type=int, default=3001, help="beats from flush to relock")
     parser.add_argument("--self-test", action="store_true", help="also run broken schedules")
     args = parser.parse_args()
@@ -740,8 +836,11 @@ def main():
 
     schedule = Schedule()
     result, locks = run(schedule, args.frames, args.flush_block, args.flush_phase, args.gap)
+    frame = (BLOCKS_PER_FRAME, 2 * BLOCKS_PER_FRAME)
+    check_occupancy(locks[0], *frame, result)
+    egress_beats(schedule, locks[0], *frame, result)
     print_result("schedule", result)
-    print_storage(storage(schedule, locks[0], 8, 2 * BLOCKS_PER_FRAME - 1))
+    print_storage(storage(schedule, locks[0], BLOCKS_PER_FRAME, 2 * BLOCKS_PER_FRAME - 1))
     (best, worst), (first, last) = latency(schedule, locks[0])
     print(f"first line beat of a host beat to egress read of its last bits: "
           f"{best} to {worst} beats")
