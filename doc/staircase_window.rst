@@ -21,8 +21,9 @@ The window keeps two arrays, both built from the platform's one-port macros
 through ``yf_ram_1p``. D holds the decision of every bit, written on arrival
 from ``yf_ham_sd`` and then corrected by the pair decodes. G holds the sign
 of the channel LLR of every bit for the corrected-bit counters, and it is
-never corrected. Both keep seven blocks: the six under decoding and the one
-arriving.
+never corrected. Both hold the six blocks under decoding and the one
+arriving, which takes over the storage of the oldest block tile row by tile
+row as egress reads it out.
 
 After block ``n`` has arrived, the window decodes the five pairs ``n-4`` to
 ``n`` in this order, oldest first, one after the other. Pair ``j`` is the 512
@@ -107,11 +108,22 @@ D      decision, written on arrival and    128      8 positions,    ``fakeram7_6
 G      channel sign, written on arrival    32       7               ``fakeram7_256x256``
 =====  ==================================  =======  ==============  ===================
 
-A block is held from its arrival until egress has read it. The arriving
-block ``j`` reuses the buffer of block ``j-7`` in G and of block ``j-8`` in D,
-which egress finished reading one or two periods before. D has eight buffer
-positions because its bank depends on the parity of the block, so four
-positions serve each parity, and seven of them hold blocks at any time.
+A tile is held from its arrival write until egress has read it. The
+arriving block ``j`` reuses the buffer of block ``j-7`` in G and the buffer
+position of block ``j-8`` in D. D has eight buffer positions because its
+bank depends on the parity of the block, so four positions serve each
+parity.
+
+The hand-off is made tile row by tile row, not block by block. In period
+``n`` block ``n+1`` starts arriving while egress still reads block ``n-5``,
+so for up to 11 beats of a period eight blocks are held in D, and in G the
+arrival of block ``j`` writes its first tile rows about 10 beats before
+egress has read the last tile row of block ``j-7``. Tile row ``t`` of the
+arriving block is written at least 238 beats after the read of tile row
+``t`` of the block it replaces in G, and at least 522 beats after it in D.
+No handshake is needed, because both sit at fixed beats. A hand-off per
+block would hold the arrival for about 10 beats, and the arrival tile rows
+have no room for that.
 
 3.2 Bank and address
 --------------------
@@ -238,12 +250,13 @@ Arrival, G     the oldest complete tile row of signs is written in the
 =============  ===========================================================
 
 In the steady state the arrival writes D at most 8 beats after its tile row
-is complete, and egress reads in beats 50 to 302 of period ``n``, so its last
-reads overlap window 0 of the next period, which touches other blocks. The
-buffers needed, measured by ``make schedule``, are two tile rows of
-decisions and two of signs in the arrival, the one being assembled
-included, and 2.20 tile rows in egress when it sends one host beat per beat,
-for which it has three.
+is complete, and egress reads in beats 52 to 304 of period ``n``. Beat 304 is
+reached only in the 286-beat period of block 7 of a frame, which egresses
+block 2 of the frame. The last reads overlap window 0 of the next period,
+which touches other blocks. The buffers needed, measured by ``make
+schedule``, are two tile rows of decisions and two of signs in the arrival,
+the one being assembled included, and 2.20 tile rows in egress when it sends
+one host beat per beat, for which it has three.
 
 5. Pipeline
 ===========
@@ -340,8 +353,9 @@ the following rules hold, and they are the rules of the block-level model
 - The first decode of pair ``j`` sees block ``j`` as it left ``yf_ham_sd``.
 - Egress of block ``j`` sees its final decisions, after the last decode of
   pair ``j + 1`` in window 0 of period ``j + 5``.
-- Bits of the two zero rows and of block ``-1`` are zero. Corrections of
-  them are dropped.
+- Bits of the two zero rows and of block ``-1`` are zero and certain. A
+  decode whose correction mask holds one of them has found a miscorrection,
+  so the component is rejected and its word is written back as it was read.
 
 The idealised schedule of the model is therefore exact, and no separate
 exact-schedule model is needed. A pair is never decoded while a decode that
@@ -367,17 +381,41 @@ two parts of a column tile hold different components, so neither
 overwrites a correction of the other. The channel signs in G are written
 once and never corrected.
 
+A component is also rejected by the window when its ``o_correct_mask`` has a
+one in bits 0 to 511 and those bits are known zeros, which holds for
+components 0 and 1 of every pair and for every component of pair 0. The
+result register then takes ``o_word`` xor ``o_correct_mask``, which is the
+word as read, the reject flag is set and the count is zero. The decoder
+itself is not changed.
+
 8. Flush, relock and history
 ============================
 
 A flush (loss of lock, loss of signal, a mode change or
-``CTRL.RX_SOFT_RESET``) clears the valid bits of the read, result, hold and
-write registers, the arrival and egress tile rows, the sign delay, the
-reject flags, the syndrome accumulators, the block counters and the decoder
-pipelines. Every
-access that has not yet taken place is cancelled, writes in flight included.
-RAM contents are not cleared. At the next lock block 0 is the first block of
-the first frame.
+``CTRL.RX_SOFT_RESET``) clears the valid pipeline of ``yf_ham_sd``, the sign
+delay, the arrival tile rows, the valid bits of the read, result, hold and
+write registers, the reject flags, the syndrome accumulators, the block
+counters and the valid pipelines of ``yf_bch_hd_stc``. Every access that
+has not yet taken place is cancelled, writes in flight included. RAM
+contents are not cleared.
+
+``yf_ham_sd`` must be cleared because a lock switch (a loss and a lock in
+one cycle, interface specification section 9.2) would otherwise leave up to
+6 x 8 codewords of the old lock inside it, and they would be assembled as
+the start of block 0 and shift every later bit. The arrival counts its
+positions from the frame start given by the framer, never from the
+codewords it has received, and block 0 is the first block of the frame that
+completed the lock.
+
+The egress tile rows are not cleared. Egress reads a block in bursts and
+sends one host beat per beat, so host beats whose last bits have been read
+can still be waiting in them. In the run of section 11.2, 16 host beats
+wait at a flush in beat 156 of period 18 and none at one in beat 137. These
+host beats are complete in the sense of interface section 9.4 and leave
+after the flush with their flags, within 15 beats. The one
+host beat whose first bits have been read and whose last bits have not is
+discarded. A stop of the receive direction discards the egress tile rows as
+well.
 
 Block ``-1`` is history. It is zero and certain, and it is never read or
 written. The column reads of every decode of pair 0 are replaced by zeros,
@@ -388,8 +426,10 @@ in the same lock, so contents of the old lock are never seen.
 =============
 
 A component fails when its last decode rejected it or when its final
-syndrome or either parity row is non-zero as its block leaves. Its
-failure flags the block rows it holds, as given in the following table.
+syndrome or either parity row is non-zero as its block leaves. A rejection
+by the window for a correction of a known zero (section 7) counts as a
+rejection. A failure flags the block rows of the component as given in the
+following table.
 
 =====================================  =====================  ================
 Cause                                  Rows flagged           Complete after
@@ -406,9 +446,24 @@ First block of a lock                  every row of block 0   lock
 =====================================  =====================  ================
 
 Because every row of a block holds a bit of every column component, the
-third rule flags whole blocks near the threshold. In the quick run of
-``make ber-stc`` at 14.0 dB it flags 4,629 of 37,888 rows, while the
-post-FEC BER is 1.2e-6.
+third rule flags whole blocks near the threshold, which is a known weakness
+of the rule. The flagged rows and the post-FEC BER of ``make ber-stc
+BER_ARGS=--quick`` (fixed-point inner decoder, 37,888 counted rows at each
+point) are given in the following table.
+
+======  ============  =============
+Es/N0   Rows flagged  Post-FEC BER
+(dB)
+======  ============  =============
+13.7    37,888        2.04e-3
+13.8    37,888        5.81e-4
+13.9    22,047        2.76e-6
+14.0    3,595         1.10e-7
+======  ============  =============
+
+At 13.9 dB 58 % of the rows are flagged while 50 of 18.1 million
+information bits are wrong, so a host beat is flagged far more often than
+it holds an error. No row in error went unflagged in this run.
 
 A component ``(j + 1, c)`` also holds bits of block ``j``, but its final
 syndrome is known only when block ``j + 1`` leaves. Like the braided late
@@ -431,7 +486,10 @@ component.
 Egress also forms the corrected-bit counts of interface section 7.6 for the
 staircase bits of each tile row it reads, from D and G of all 510 columns.
 The Hamming parity and pad bits are final at the inner decoder, so their
-counts are formed there and added when their block leaves.
+counts are formed there. The parity bits of inner codeword ``w`` and its
+pad bits belong to the block that holds staircase bit
+``min(119w, 2088959)`` of the frame, which is block 7 for a codeword of pad
+alone, and they are added with the egress read of tile row 31 of that block.
 
 What the window hands to egress with each tile row read is given in the
 following table.
@@ -497,9 +555,10 @@ Total                        160     15360 / 16384   282,289       0.542
 
 The window uses 160 of the 320 macros allowed. D is sized by bandwidth,
 because a decode beat needs 128 tiles, and 128 banks of 64 words hold the
-eight buffer positions, 56 words of each bank holding a live block at any
-time. G is sized by capacity, because each of its tiles is written once and
-read once. A shallower G macro would be busier but larger, and no 256-bit
+eight buffer positions, 16 words of each bank per position. Every word is
+used, because eight blocks are held for up to 11 beats of a period
+(section 3.1). G is sized by capacity, because each of its tiles is written
+once and read once. A shallower G macro would be busier but larger, and no 256-bit
 shape is deeper than 256 words.
 
 The braided window has 448 ``fakeram7_64x256`` macros that are idle in
@@ -514,10 +573,12 @@ window, and it would save the 282,289 um2 above in every instance.
 
 ``dv/model/yf_stc_win_check.py`` builds every tile access of the window from
 the tables of sections 3 and 4 and the values of section 5.3. It covers
-start-up, two whole frames, a flush 137 beats into period 18 (in-flight
-accesses cancelled), a relock 3001 beats later and one more frame, and
-replays the accesses in beat order against RAM words tagged with their
-writers. Its checks are given in the following table. ``--self-test`` also
+start-up, two whole frames and a flush 137 beats into period 18, a relock
+3001 beats later, the same again with the flush 156 beats into period 18,
+and a last relock with one more frame. Every flush cancels the accesses in
+flight. The checker replays the accesses in beat order against RAM words
+tagged with their writers. Its checks are given in the following table.
+``--self-test`` also
 runs deliberately broken copies of the schedule that must all fail, and the
 checker exits 0 only if every check passes and every broken copy is caught.
 
@@ -542,7 +603,14 @@ registers       read, carry, result, column hold and column write registers
                 are loaded before use and kept until their last use
 buffers         arrival and egress hold no more tile rows than provided
 periods         the five decodes fit the shortest period
+flush           a flush delivers every host beat whose last bits egress has
+                read, and no other host beat
 ==============  ===========================================================
+
+It also reports the margins of the ring hand-off, the blocks held in D and
+G, the period beats of the egress reads, and the host beats waiting in the
+egress tile rows at each flush, from which the figures of sections 3.1,
+4.3 and 8 are taken.
 
 The broken copies move the row write or the column write by one beat, use
 breaks of one beat, shorten the windows to 47 and 46 beats, drop the column
@@ -550,10 +618,14 @@ hold register, load the carry columns one beat early, start the periods 250
 beats early, give D six or four buffer positions and G six buffers, let the
 arrival write without waiting for free banks, start egress one window or one
 period early, give the arrival one tile row buffer, read egress every six
-beats into one buffer and make the word decoder one beat slower.
+beats into one buffer, make the word decoder one beat slower, clear the
+egress tile rows at a flush, keep the host beat being assembled through a
+flush, and hand the G buffer over by block. The broken copies run one
+frame and the flush at beat 156 only.
 
 The checker does not model data values, the decoders, cycles between beats,
-the inside of ``yf_ham_sd`` and the egress, or timing closure. It proves the
-schedule of this document. ``make schedule`` runs it with ``--self-test``
-after the braided checker, on two workers, and it took 32 to 59 s of wall
-time on a shared machine.
+the inside of ``yf_ham_sd`` and the egress, the clearing of ``yf_ham_sd`` at
+a flush, or timing closure. It proves the schedule of this document.
+``make schedule`` runs it with ``--self-test`` after the braided checker, on
+two workers. Run alone with ``--self-test`` it took 45 s of wall time on a
+shared machine.
