@@ -634,6 +634,15 @@ pair. A failed beat arrives in the cycle after the host takes it, so a beat
 taken in the setup phase of a snapshot is not in that snapshot and is the
 first count after a clear.
 
+In staircase mode the counts of a block arrive in 32 parts, one for each
+tile row of 16 block rows as the staircase window reads it out. The
+staircase bits and the row components of the tile row count with it. The
+parity and pad bits of inner codeword ``w`` count with the last tile row of
+the block that holds staircase bit ``min(119w, 2088959)`` of the frame, so
+codewords of pad alone count with block 7. Every block of a lock counts,
+block 0 included. A flush drops the counts of the tile rows not yet read
+out.
+
 Software reads the counters through a snapshot. Writing 1 to
 ``CNT_CTRL.SNAPSHOT`` (bit 0) copies every counter into its snapshot
 register, and the counter registers of section 7.1 return the snapshot.
@@ -831,7 +840,11 @@ A loss of lock, LOS or a change of ``CTRL.MODE`` flushes the receive
 direction. Every row in the decoder windows and every host beat not yet
 complete is discarded, so no incomplete host beat of the old lock leaves
 afterwards. A host beat is complete when the row pair holding its last bits
-has left the decoder window. Every complete host beat is delivered in order
+has left the decoder window, and in staircase mode when the staircase window
+has read out the tile row of 16 block rows that holds its last bits. The
+window reads out each tile row at a fixed frame beat (staircase window
+specification, section 4.3), so a complete host beat can still be waiting
+inside it at the flush. Every complete host beat is delivered in order
 with its flag, also one whose row pair left the decoder window just before
 the flush and reaches the output after it, unless the output FIFO drops it
 (section 9.6). Only the host beat still being assembled is discarded. A
@@ -842,7 +855,9 @@ effect in the cycle after the access phase of the write. The framer then
 restarts, the line beats of that cycle and the next are not searched, and
 the flush may also drop the frame beats that completed fewer than 11 cycles
 before the change, which are still inside the framer. The next lock starts
-from an empty decoder.
+from an empty decoder. In staircase mode no inner codeword of the old lock
+is decoded after the flush, and block 0 of the next lock is the first block
+of the frame that completed it.
 
 A stop of the receive direction (``CTRL.RX_ENABLE`` cleared or
 ``CTRL.RX_SOFT_RESET`` set) holds it in reset. It discards everything inside
@@ -870,6 +885,37 @@ of its back components, or of a component that holds bits of the row as
 front bits, failed. A failure flags only rows of the current lock, never
 history rows.
 
+The staircase decoder follows the staircase window specification. It holds
+six blocks, and after each new block it decodes the five block pairs from
+the oldest, each with the t=3 rules of the staircase decoder specification.
+Block 0 of a lock is the first block of the frame that completed the lock.
+The decoder assumes a zero ``B(-1)``, and it treats ``B(-1)`` and the two
+zero rows of section 5.2 as certain. A decode that would correct one of
+these bits fails, and the component keeps its bits.
+
+In staircase mode a host beat is flagged with ``o_rx_tuser`` when any of its
+information bits lies in a flagged block row, or when it is the first beat
+that enters the output FIFO after a drop. The rows flagged are given in the
+following table.
+
+=================================================  ======================
+Condition                                          Rows flagged
+=================================================  ======================
+the last decode of component ``(j, r)`` failed     row ``r`` of block
+                                                   ``j``
+the final decisions of component ``(j, r)`` have   row ``r`` of block
+a non-zero syndrome or fail either parity check    ``j``
+of section 5.1 when block ``j`` leaves the window
+the last decode of a component ``(j+1, c)`` with   every row of block
+``c`` from 2 to 479 failed                         ``j``
+``j`` is 0, the first block of the lock            every row of block 0
+=================================================  ======================
+
+The last decode of component ``(j, r)`` is the fifth decode of pair ``j``.
+A component ``(j+1, c)`` whose final decisions fail the check flags row
+``c`` of block ``j+1`` only. Block 0 is flagged whatever its syndromes,
+because the transmitter need not have restarted its code at that frame.
+
 ``EXT_SCALE`` is written while the receive direction is stopped. A change
 while it runs takes effect at a slot that is not specified, and decoding
 across the change is not compared with the model.
@@ -883,8 +929,9 @@ fixed number of frame beats after the line beat that completes the last block
 row holding its bits, plus a fixed number of cycles that depends only on
 ``b``, whatever the error load. With ``i_line_rx_valid`` high in every cycle
 the latency of every host beat in cycles is therefore the same on every run,
-and every host beat leaves at most 512 cycles after the line beat carrying
-its first bit. A completed host beat that finds 64 beats in the FIFO is dropped, even
+and every host beat leaves at most 512 cycles in braided mode, and 2,304
+cycles in staircase mode, after the line beat carrying its first bit. A
+completed host beat that finds 64 beats in the FIFO is dropped, even
 when the host takes a beat in the same cycle. The drop is counted in
 ``CNT_FIFO_DROPS`` and raises the ``FIFO_DROP`` cause, and the next host beat
 that enters the FIFO after the drop is flagged.
@@ -992,6 +1039,6 @@ Two decodes write one bit in one beat      later stage wins (section 9.7)
 The release does not yet contain the staircase receive direction. With
 ``CTRL.MODE`` set to 1 the transmit direction sends the staircase frames of
 section 5, but the receiver keeps searching for braided frames of 1190
-beats, so it does not lock to a staircase line. The staircase counts of
-section 7.6 wait for that path, and the error injector has been tested in
-staircase mode on the line only.
+beats, so it does not lock to a staircase line. The staircase rules of
+sections 7.6 and 9.4 to 9.6 describe that path for when it is built, and
+the error injector has been tested in staircase mode on the line only.
