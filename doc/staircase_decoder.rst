@@ -265,10 +265,14 @@ bits in steps of 0.5 nat, as in the braided study, and the pad bits are set
 to +15 ahead of the Chase decoder of section 3.1. The staircase decoder
 holds six blocks and, for every new block, decodes the five block pairs
 oldest first with the rules of section 2.2. This schedule is idealised,
-because every decode sees the corrections of all decodes before it.
+because every decode sees the corrections of all decodes before it. A
+decode that would correct a bit of the two zero rows or of ``B(-1)`` is
+rejected and changes nothing, because those bits are known to be zero.
 
-A component is flagged when its last decode failed, or when it is no
-codeword as its block leaves. Errors are counted in the information bits of
+A row is flagged when its component's last decode failed, or when the
+component is no codeword as its block leaves. Every row of a block is
+flagged when a column component holding information bits of the block
+failed its last decode. Errors are counted in the information bits of
 the blocks that leave the window, and the first six blocks of every run are
 left out because they start from the zero block.
 
@@ -299,5 +303,11 @@ frames from the unquantised LLRs. The post-FEC BER reaches 1e-4 at
 decoder. Below 13.9 dB a few rows in error carry no fail flag, because the
 errors and corrections of a component can add up to another codeword.
 ``BER_ARGS=--quick`` measures four points from 13.7 to 14.0 dB on 18 million
-information bits each in about three minutes, and the full run takes about
+information bits each in about one minute, and the full run takes about
 an hour on two cores.
+
+The table was measured before the whole-block flag and the rejection of
+corrections of known zeros were added, and the full run has not been
+repeated since. The fixed-point quick run gives the same post-FEC BER with
+and without the rejection, except one bit error fewer at 13.7 dB (36,870),
+and its flagged rows are given in the staircase window specification, section 9.
