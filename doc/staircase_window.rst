@@ -627,5 +627,5 @@ The checker does not model data values, the decoders, cycles between beats,
 the inside of ``yf_ham_sd`` and the egress, the clearing of ``yf_ham_sd`` at
 a flush, or timing closure. It proves the schedule of this document.
 ``make schedule`` runs it with ``--self-test`` after the braided checker, on
-two workers. Run alone with ``--self-test`` it took 45 s of wall time on a
-shared machine.
+two workers. Run alone with ``--self-test`` it took 37 to 45 s of wall time
+on a shared machine.
