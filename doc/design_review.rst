@@ -280,3 +280,73 @@ table.
      - minor
      - Updated.
      - None needed.
+
+4. Review of the staircase window
+=================================
+
+The staircase window document was reviewed before its RTL in the same way.
+The reader rebuilt every tile access of the document over 40 blocks from
+start-up and across frame boundaries, and found no bank clash, no ring
+overrun and no missed limit. The findings are given in the following table.
+The RTL of the staircase window is not built yet, so the checks named below
+are those of the schedule checker, and the tests are still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 24
+     - A loss of lock at beat 156 of period 18 cleared the egress tile rows
+       and dropped 16 host beats of block 13 that had been read out of the
+       window, which interface section 9.4 requires to be delivered.
+     - serious
+     - A flush no longer clears the egress tile rows. A staircase host beat
+       is complete once the tile row holding its last bits has been read,
+       and interface section 9.4 says so.
+     - ``make schedule`` flushes a second lock at beat 156 of period 18 and
+       checks that every complete host beat leaves.
+   * - 25
+     - A decode that located an error in one of the two zero rows dropped
+       that flip and applied the others, so a weight-8 miscorrection left
+       row 0 with 7 errors and no reject.
+     - minor
+     - A locator on a known-zero or history bit rejects the decode, and
+       nothing is written. The model does the same.
+     - The block-level model (``make ber-stc``). No RTL test yet.
+   * - 26
+     - The document gave egress reads up to beat 302, but the 286-beat
+       period reads tile row 31 in beat 304.
+     - minor
+     - Corrected to beats 52 to 304.
+     - ``make schedule`` measures the range.
+   * - 27
+     - Buffer reuse was claimed per block, but for about 11 beats of every
+       period eight blocks are live, so a per-block hand-over would stall
+       arrival.
+     - minor
+     - The hand-over is stated per tile row, with margins of 238 beats in G
+       and 522 in D.
+     - ``make schedule`` catches a broken copy that hands G over per block.
+   * - 28
+     - The flush list did not name the Hamming decoder, so codewords of the
+       old lock could start block 0 of the new one after a lock switch.
+     - minor
+     - The flush clears the valid pipeline of ``yf_ham_sd``, and arrival
+       positions count from the framer's frame start.
+     - Not covered yet. The checker does not model the Hamming decoder.
+   * - 29
+     - Interface section 9.6 gave the braided latency bound for both modes.
+     - minor
+     - The bound is given per mode, 512 and 2,304 cycles.
+     - ``make schedule`` measures 1,792 cycles for the staircase window.
+   * - 30
+     - The staircase flag and counter rules stood only in the window
+       document, from which no model is written.
+     - minor
+     - Interface sections 7.6 and 9.5 give them.
+     - None until the staircase receive direction is built.
