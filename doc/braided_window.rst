@@ -90,7 +90,7 @@ BE     back extrinsic of stage ``t``, one        1280    2               18 rows
        region per stage                                                  per stage
 FE     front extrinsic, last soft front decode   1280    1               38 rows
 D      hard decision, then final decision        256     2               42 rows
-G      channel sign                              256     1               54 rows
+G      channel sign                              256     1               57 rows
 H      stage 3 front decision, registers         256     none            ``2C-4`` rows
 =====  ========================================  ======  ==============  ==========
 
@@ -115,7 +115,7 @@ L      ``(C, R mod 2)``         ``(R mod 62) div 2`` (0-30)
 BE     ``(C, (R + t) mod 2)``   ``9*(t-1) + (R mod 18) div 2`` (0-26)
 FE     ``C``                    ``R mod 38`` (0-37)
 D      ``(C, R mod 2)``         ``(R mod 42) div 2`` (0-20)
-G      ``C``                    ``R mod 54`` (0-53)
+G      ``C``                    ``R mod 57`` (0-56)
 H      registers of ``C``       ``R mod (2C - 4)``
 =====  =======================  ======================================
 
@@ -145,9 +145,9 @@ FE, C=3     stage 1 front write   stage 2 back read     --                    --
 FE, C>3     stage 1 front write   stage 2 back read     stage 3 back read     stage 2 front write
 D ``P``     stage 4 front write   stage 5 back read     stage 5 front write   egress read
 D ``Q``     stage 4 front read    stage 5 front read    stage 4 back write    stage 5 back write
-G           --                    --                    stage 3 front write   egress read
-                                                        (C>=3), stage 4
-                                                        write (C<3)
+G           stage 3 front write   --                    --                    egress read
+            (C>=3), stage 4
+            write (C<3)
 ==========  ====================  ====================  ====================  ====================
 
 The rows behind the table follow from the schedule of section 4. Back rows
@@ -215,15 +215,18 @@ Stage 1 front        FE      front blocks                 s + 5  1       0 to 2
 Stage 2 back         BE      ``(X, C)``, region 1         s + 5  2       all
 Stage 2 front        FE      front blocks                 s + 5  3       all but 3
 Stage 3 back         BE      ``(X, C)``, region 2         s + 5  3       all
-Stage 3 front        G       front blocks                 s + 5  2       3 to 7
+Stage 3 front        G       front blocks                 s + 1  0       3 to 7
 Stage 3 front        H       front blocks                 s      21      3 to 7
-Stage 4 back         D, G    ``(X, C)``                   s + 3  2, 2    all, 0 to 2
+Stage 4 back         G       ``(X, C)``                   s + 1  0       0 to 2
+Stage 4 back         D       ``(X, C)``                   s + 3  2       all
 Stage 4 front        D       front blocks                 s + 3  0       all
 Stage 5 back         D       ``(X, C)``                   s + 3  3       all
 Stage 5 front        D       front blocks, final          s + 3  2       all
 ===================  ======  ===========================  =====  ======  ============
 
-H is a register array, so its entry is written at the end of beat 21
+The channel signs do not depend on a decode, so G is written from the input
+registers in beat 0 of the next slot, before they are loaded again. H is a
+register array, so its entry is written at the end of beat 21
 counted from the start of the decode slot, whatever slot that beat falls in.
 Writes to rows below 0 are dropped. The stage 3 front decisions of columns 0
 to 2 are not written, because stage 4 has converted those rows from L, BE
@@ -312,11 +315,10 @@ Stage 4 input                        D front, L, BE, FE of    13,568
 Stage 5 input                        16 D blocks              4,096
 Soft results, stages 1 and 2         BE and FE blocks,        4 x 20,480
                                      two sets
-Soft results, stage 3                BE blocks, G of columns  2 x 11,520
-                                     3 to 7, two sets
-Hard results, stage 4                D blocks, G of columns   2 x 5,120
-                                     0 to 2, correction mask
-                                     of column 0, two sets
+Soft results, stage 3                BE blocks, two sets      2 x 10,240
+Hard results, stage 4                D blocks, correction     2 x 4,352
+                                     mask of column 0, two
+                                     sets
 Hard results, stage 5                D blocks, correction     2 x 4,352
                                      mask of column 1, two
                                      sets
@@ -344,7 +346,7 @@ Parameter                 Value    Meaning
 ``WIN_BACK_ROWS``         18       BE ring per stage, rows
 ``WIN_FRONT_ROWS``        38       FE ring, rows
 ``WIN_HARD_ROWS``         42       D ring, rows
-``WIN_SIGN_ROWS``         54       G ring, rows
+``WIN_SIGN_ROWS``         57       G ring, rows
 ``WIN_DECISION_ROWS``     2C-4     H ring of column ``C`` (3 to 7), rows
 ``WIN_ARRIVAL_BEAT``      3        beat of the arrival write
 ``WIN_READ_TO_BATCH``     2        beats from a stage read to its batch 0
@@ -600,11 +602,11 @@ L        16      80       2480 / 5120     121,393       0.771
 BE       16      80       2160 / 5120     121,393       0.771
 FE       8       40       1520 / 2560     60,696        0.908
 D        16      16       336 / 1024      24,279        0.968
-G        8       8        432 / 512       12,139        0.484
-Total    64      224      6928 / 14336    339,900       0.800
+G        8       8        456 / 512       12,139        0.484
+Total    64      224      6952 / 14336    339,900       0.800
 =======  ======  =======  ==============  ============  =================
 
-Both lanes use 448 macros with an area of 679,800 um2 (0.680 mm2), 48
+Both lanes use 448 macros with an area of 679,800 um2 (0.680 mm2), 49
 percent of their words and 80 percent of their beats. Every bank has at most
 four accesses in a slot. The two L banks of a column and the two BE banks
 each hold half of a ring, so they fill about half their words. A smaller
@@ -658,7 +660,8 @@ shorten the L, FE, D, G and H rings, drop either merge, give stage 5 back one
 merge register, read the column 3 FE of stage 3 back from its bank, give
 stage 1 one result set, present batch 0 one beat early or one beat late,
 swap the stage 2 front and stage 4 BE reads, keep two arrival rows, write H
-per batch, widen either visibility, and read egress one slot early.
+per batch, write the channel signs one slot late, widen either visibility,
+and read egress one slot early.
 
 The checker does not model data values, engine contents, the second lane
 (which has the same schedule), cycles between beats, the ingress and egress

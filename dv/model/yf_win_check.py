@@ -74,11 +74,14 @@ READS = {
 WRITES = {
     ("s1b", "BE"): ((5, 1, ALL),), ("s1f", "FE"): ((5, 0, HIGH), (5, 1, LOW)),
     ("s2b", "BE"): ((5, 2, ALL),), ("s2f", "FE"): ((5, 3, LOW + LATE),),
-    ("s3b", "BE"): ((5, 3, ALL),), ("s3f", "G"): ((5, 2, HIGH),),
-    ("s4b", "D"): ((3, 2, ALL),), ("s4b", "G"): ((3, 2, LOW),),
+    ("s3b", "BE"): ((5, 3, ALL),), ("s3f", "G"): ((1, 0, HIGH),),
+    ("s4b", "D"): ((3, 2, ALL),), ("s4b", "G"): ((1, 0, LOW),),
     ("s4f", "D"): ((3, 0, ALL),),
     ("s5b", "D"): ((3, 3, ALL),), ("s5f", "D"): ((3, 2, ALL),),
 }
+
+# channel signs are written from the input registers, not from the results
+FROM_INPUT = {("s3f", "G"), ("s4b", "G")}
 
 # Stage 3 back takes the stage 2 front extrinsic of column 3 from the stage 2
 # result registers in the slot in which it lands, and it is never written.
@@ -102,7 +105,7 @@ class Schedule:
     back_rows: int = 18
     front_rows: int = 38
     hard_rows: int = 42
-    sign_rows: int = 54
+    sign_rows: int = 57
     decision_depth: int = -4
     back_by_stage: bool = True
     batches: int = 4
@@ -620,6 +623,8 @@ def check_pipeline(schedule, accesses, starts, result):
         if access.agent in ("arrival", "egress") or access.array == "H" or access.virtual:
             continue
         entry = decodes[(access.epoch, access.stage, access.slot)]
+        if access.write and (access.agent, access.array) in FROM_INPUT:
+            continue
         if access.write:
             entry[1] = access.beat if entry[1] is None else max(entry[1], access.beat)
             entry[2] = access.beat if entry[2] is None else min(entry[2], access.beat)
@@ -682,17 +687,23 @@ def check_registers(schedule, accesses, starts, result):
             reads = [access for access in group if not access.write]
             writes = [access for access in group if access.write]
 
-            # input registers, one per reader and array
+            # input registers, one per reader and array, some also written out
             later = slots.get(slot + 1)
+            signs = [access.beat for access in writes
+                     if (access.agent, access.array) in FROM_INPUT]
+            writes = [access for access in writes
+                      if (access.agent, access.array) not in FROM_INPUT]
             for access in reads:
                 beat = access.beat - start
                 loaded = access.beat + 1
                 reloaded = None
                 if later is not None and slot + 1 < len(bounds):
                     reloaded = bounds[slot + 1] + beat + 1
+                last_use = start + schedule.batch_beat(stage, last_batch)
+                if access.array == "L" and access.agent in ("s3f", "s4b") and signs:
+                    last_use = max(last_use, max(signs))
                 hold(f"stage {stage} input", loaded, start + schedule.batch_beat(stage, 0),
-                     start + schedule.batch_beat(stage, last_batch), reloaded,
-                     f"{access.agent} {access.array} slot {slot}")
+                     last_use, reloaded, f"{access.agent} {access.array} slot {slot}")
 
             # result sets used in turn
             reloaded = None
@@ -927,7 +938,10 @@ def mutants():
         "channel ring of 60 rows": dict(llr_rows=60),
         "front extrinsic ring of 37 rows": dict(front_rows=37),
         "hard ring of 40 rows": dict(hard_rows=40),
-        "sign ring of 52 rows": dict(sign_rows=52),
+        "sign ring of 56 rows": dict(sign_rows=56),
+        "channel signs written in slot s + 2":
+            dict(writes=moved(moved(base.writes, ("s3f", "G"), ((2, 0, HIGH),)),
+                              ("s4b", "G"), ((2, 0, LOW),))),
         "decision registers one row short": dict(decision_depth=-5),
         "stage 4 front without merge": dict(merge_s4_front=False),
         "stage 5 back without merge": dict(merge_s5_back=False),
