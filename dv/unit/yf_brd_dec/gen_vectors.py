@@ -17,7 +17,7 @@ brd_dec_expected.txt holds one line per row hand-over, in order:
   BEAT FIRST FAIL ONES ZEROS UNCORRECTABLE INFO
 
 BEAT is the index of the beat record (from 0, flush records not counted) in
-which the row is read from FIN, beat 12 of slot R + 101. The other numbers
+which the row is read from D and G, beat 3 of slot R + 104. The other numbers
 are decimal and are the expected o_row_first, o_row_fail, o_row_ones,
 o_row_zeros and o_row_uncorrectable. INFO is the brd_row_info_t value in
 hex, 888 digits, most significant first. Expected values come from the
@@ -241,8 +241,10 @@ def overwrite_stream(model, llr, coded, stream_rows, scales, rng):
 # =============================================================================
 def build(case, frames, scales, rng, model):
     braid, channel, siso, window, _ = model
-    hand_over_beats = window.slot_start(frames * FRAME_ROWS - 1 + window.EGRESS_LAG) + \
-        window.EGRESS_BEAT + 1 + TAIL_BEATS
+    # The stream ends before the read of the next row, which could not leave.
+    last = frames * FRAME_ROWS - 1 + window.EGRESS_SLOTS
+    hand_over_beats = min(window.slot_start(last) + window.EGRESS_BEAT + 1 + TAIL_BEATS,
+                          window.slot_start(last + 1) + window.EGRESS_BEAT)
 
     # the transmitter runs on through the flush, so the relock sees real history
     locks = [(0, hand_over_beats)]
