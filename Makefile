@@ -31,13 +31,19 @@ include tools/synth.mk
 # Verilator simulation builds
 # =============================================================================
 # Options of the Verilator builds of make test SIM=verilator, which one build
-# of a testbench serves for every test and seed. The engines are hierarchical
-# blocks (dv/tb/yf_sim.vlt), and long functions are split, because the
-# compile time grows much faster than the length of a function.
+# of a testbench serves for every test and seed. Long functions are split,
+# because the compile time grows much faster than the length of a function.
+# YF_VERILATOR_FLAGS_<testbench> adds options for one testbench. The engines
+# are hierarchical blocks (dv/tb/yf_sim.vlt) only in the testbenches of the
+# decoder and the top, because a unit testbench that reads a parameter inside
+# its engine cannot be built with them.
 VERILATOR_JOBS ?= $(JOBS)
+VERILATOR_HIER := --hierarchical {root}/dv/tb/yf_sim.vlt
 
-export YF_VERILATOR_FLAGS := --hierarchical --output-split-cfuncs 1000 {root}/dv/tb/yf_sim.vlt
-export YF_VERILATOR_JOBS  := $(VERILATOR_JOBS)
+export YF_VERILATOR_FLAGS               := --output-split-cfuncs 1000
+export YF_VERILATOR_FLAGS_tb_top        := $(VERILATOR_HIER)
+export YF_VERILATOR_FLAGS_tb_yf_brd_dec := $(VERILATOR_HIER)
+export YF_VERILATOR_JOBS                := $(VERILATOR_JOBS)
 
 .PHONY: check lint test regress elab mutants formal schedule ber ber-window synth clean
 

@@ -255,7 +255,9 @@ class Runner:
         build_dir = self.build_root / f"verilator_{test['top']}_{key}"
         build_dir.mkdir(parents=True, exist_ok=True)
         (build_dir / "files.f").write_text("".join(word + "\n" for word in sources))
-        flags = self.templates["YF_VERILATOR_FLAGS"].format(root=self.root)
+        flags = " ".join([self.templates["YF_VERILATOR_FLAGS"],
+                          os.environ.get(f"YF_VERILATOR_FLAGS_{test['top']}", "")])
+        flags = flags.format(root=self.root)
         command = VERILATOR_BUILD.format(
             top=test["top"], jobs=os.environ.get("YF_VERILATOR_JOBS", self.options.jobs),
             flags=flags + (VERILATOR_RANDOM_BUILD if random_init else ""))
