@@ -15,6 +15,9 @@ TOP      ?= yf_top
 FILELIST ?= rtl/yf_top.f
 WAIVERS  ?= rtl/lint/yf_top.vlt
 
+# built units that yf_top does not instantiate yet, as top:list
+LINT_UNITS ?= yf_bch_hd_stc:rtl/dec/yf_bch_hd_stc.f yf_ham_sd:rtl/dec/yf_ham_sd.f
+
 # =============================================================================
 # Test options
 # =============================================================================
@@ -119,7 +122,13 @@ lint:
 	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F $(FILELIST) \
 	  2>&1 | tee $(BUILD)/lint/verilator.log
 	slang --top $(TOP) -Werror -F $(FILELIST) 2>&1 | tee $(BUILD)/lint/slang.log
-	@echo "lint: $(TOP) clean"
+	@for unit in $(LINT_UNITS); do \
+	  top=$${unit%%:*}; list=$${unit#*:}; echo "lint: $$top"; \
+	  verilator --lint-only -Wall --top-module $$top $(WAIVERS) -F rtl/pkg/yf_pkg.f -F $$list \
+	    2>&1 | tee $(BUILD)/lint/$$top.verilator.log; \
+	  slang --top $$top -Werror -F rtl/pkg/yf_pkg.f -F $$list 2>&1 | tee $(BUILD)/lint/$$top.slang.log; \
+	done
+	@echo "lint: $(TOP) $(foreach unit,$(LINT_UNITS),$(firstword $(subst :, ,$(unit)))) clean"
 
 # =============================================================================
 # Simulation tests
