@@ -308,7 +308,8 @@ The registers of one lane outside the RAMs are given in the following table.
 ===================================  =======================  ==========
 Registers                            Size                     Bits
 ===================================  =======================  ==========
-Soft stage input, stage 1            8 front blocks, L, BE    20,480
+Soft stage input, stage 1            16 L blocks, 8 BE        30,720
+                                     blocks
 Soft stage input, stages 2 and 3     16 blocks, 2 fields      2 x 40,960
 Stage 4 input                        D front, L, BE, FE of    13,568
                                      columns 0 to 2

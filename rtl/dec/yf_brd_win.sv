@@ -114,22 +114,133 @@ module yf_brd_win
   assign o_hard_enable = hard_enable_r;
 
   // ===========================================================================
-  // Slot control
+  // Slot timing and ring positions
   // ===========================================================================
-  win_ctrl_t ctrl;
-  logic      egress_first;
-  logic      egress_early;
+  localparam int unsigned CHUNK_W = $clog2(BRD_B * BRD_N / BRD_B);
+  localparam int unsigned FLAG_INDEX_W = 5;
 
-  yf_brd_win_ctrl u_ctrl (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_beat        (beat_r),
-      .i_beat_first  (first_r),
-      .i_flush       (flush_r),
-      .o_ctrl        (ctrl),
-      .o_egress_first(egress_first),
-      .o_egress_early(egress_early)
+  logic                                       slot_step;
+  logic      [   CHUNK_W-1:0]                 fill;
+  logic                                       buffer;
+  win_time_t                                  timing;
+  logic      [WIN_STAGES-1:0][WIN_TRIP_W-1:0] trip;
+  logic      [WIN_STAGES-1:0][WIN_TRIP_W-1:0] trip_set;
+  win_pos_t                                   pos;
+
+  yf_brd_win_timing u_timing (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat      (beat_r),
+      .i_beat_first(first_r),
+      .i_flush     (flush_r),
+      .o_slot_step (slot_step),
+      .o_fill      (fill),
+      .o_buffer    (buffer),
+      .o_time      (timing),
+      .o_trip      (trip),
+      .o_trip_set  (trip_set)
   );
+
+  yf_brd_win_rings u_rings (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (flush_r),
+      .i_slot_step(slot_step),
+      .o_pos      (pos)
+  );
+
+  // ===========================================================================
+  // Egress row and stage 5 flag rows
+  // ===========================================================================
+  // The slot count modulo 32 places the fail flags. The egress rings give the
+  // first row of a frame and the rows below 21 of a lock.
+  logic [FLAG_INDEX_W-1:0] slot_r;
+  logic [FLAG_INDEX_W-1:0] egress_slot_r;
+  logic                    egress_read;
+  logic [             3:0] egress_r;
+  logic                    egress_first;
+  logic                    egress_early;
+  logic                    egress_first_r;
+  logic                    egress_early_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush_r) begin
+      slot_r <= '1;
+    end else if (slot_step) begin
+      slot_r <= slot_r + 1'b1;
+    end
+  end
+
+  yf_brd_win_egress_row u_egress_row (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (flush_r),
+      .i_slot_step(slot_step),
+      .o_first    (egress_first),
+      .o_early    (egress_early)
+  );
+
+  assign egress_read = beat_r && timing.phase[WIN_EGRESS_BEAT] && !pos.egress_hard.history;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush_r) begin
+      egress_r <= '0;
+    end else begin
+      egress_r <= {egress_r[2:0], egress_read};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (egress_read) begin
+      egress_slot_r  <= slot_r;
+      egress_first_r <= egress_first;
+      egress_early_r <= egress_early;
+    end
+  end
+
+  // stage 5 decodes: slot and rows that are not history, carried to the outcome
+  typedef struct packed {
+    logic [FLAG_INDEX_W-1:0] slot;
+    logic [BRD_COLUMNS:0]    rows;
+  } flag_info_t;
+
+  flag_info_t [WIN_HARD_DONE:1] flag_info_r;
+  flag_info_t                   flag_info;
+  logic                         flag_set;
+
+  always_comb begin
+    flag_info.slot = slot_r;
+    for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
+      flag_info.rows[c] = !pos.front_hard[WIN_HARD_STAGES-1][c].history;
+    end
+    flag_info.rows[BRD_COLUMNS] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_r) begin
+      flag_info_r <= {flag_info_r[WIN_HARD_DONE-1:1], flag_info};
+    end
+  end
+
+  assign flag_set = trip[WIN_STAGES-1][WIN_HARD_DONE];
+
+  // ===========================================================================
+  // Arrival row chunks
+  // ===========================================================================
+  logic [WIN_ROW_CHUNKS-1:0] chunk_current;
+  logic [WIN_ROW_CHUNKS-1:0] chunk_next;
+  logic [         CHUNK_W:0] fill_end;
+
+  assign fill_end = (CHUNK_W + 1)'(first_r ? '0 : fill) +
+      (CHUNK_W + 1)'(first_r ? WIN_FIRST_CHUNKS : WIN_BEAT_CHUNKS);
+
+  always_comb begin
+    for (int unsigned p = 0; p < WIN_ROW_CHUNKS; p++) begin
+      chunk_current[p] = ((CHUNK_W + 1)'(p) >= (CHUNK_W + 1)'(first_r ? '0 : fill)) &&
+          ((CHUNK_W + 1)'(p) < fill_end);
+      chunk_next[p] = ((CHUNK_W + 1)'(p + WIN_ROW_CHUNKS) < fill_end);
+    end
+  end
 
   // ===========================================================================
   // Lanes
@@ -142,11 +253,31 @@ module yf_brd_win
   logic [BRD_LANES-1:0][          SUMS-1:0][SUM_COUNT_W-1:0] lane_zeros;
 
   for (genvar l = 0; l < BRD_LANES; l++) begin : g_lane
+    llr_block_t [BRD_COLUMNS-1:0] arrival_row;
+    bit_block_t [BRD_COLUMNS-1:0] final_word;
+    bit_block_t [BRD_COLUMNS-1:0] final_sign;
+    logic                         stage5_fail;
+
+    yf_brd_win_arrival u_arrival (
+        .i_clk          (i_clk),
+        .i_beat         (beat_r),
+        .i_llr          (llr_r[l]),
+        .i_fill         (fill),
+        .i_buffer       (buffer),
+        .i_chunk_current(chunk_current),
+        .i_chunk_next   (chunk_next),
+        .i_load         (timing.phase[0]),
+        .o_row          (arrival_row)
+    );
+
     yf_brd_win_lane u_lane (
         .i_clk           (i_clk),
         .i_rst_n         (i_rst_n),
-        .i_ctrl          (ctrl),
-        .i_llr           (llr_r[l]),
+        .i_time          (timing),
+        .i_pos           (pos),
+        .i_trip          (trip),
+        .i_trip_set      (trip_set),
+        .i_arrival_row   (arrival_row),
         .o_soft_valid    (o_soft_valid[l]),
         .o_soft_channel  (o_soft_channel[l]),
         .o_soft_extrinsic(o_soft_extrinsic[l]),
@@ -159,12 +290,31 @@ module yf_brd_win
         .i_hard_word     (i_hard_word[l]),
         .i_hard_mask     (i_hard_mask[l]),
         .i_hard_fail     (i_hard_fail[l]),
-        .o_info          (lane_info[l]),
-        .o_flag          (lane_flag[l]),
-        .o_check_fail    (lane_check_fail[l]),
-        .o_check_count   (lane_check_count[l]),
-        .o_ones          (lane_ones[l]),
-        .o_zeros         (lane_zeros[l])
+        .o_final         (final_word),
+        .o_sign          (final_sign),
+        .o_stage5_fail   (stage5_fail)
+    );
+
+    yf_brd_win_final u_final (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_beat       (beat_r),
+        .i_clear      (flush_r),
+        .i_flag_set   (flag_set && stage5_fail),
+        .i_flag_slot  (flag_info_r[WIN_HARD_DONE].slot),
+        .i_flag_rows  (flag_info_r[WIN_HARD_DONE].rows),
+        .i_egress_slot(egress_slot_r),
+        .i_load       (egress_r[0]),
+        .i_check      (egress_r[1]),
+        .i_sum        (egress_r[2]),
+        .i_decision   (final_word),
+        .i_sign       (final_sign),
+        .o_info       (lane_info[l]),
+        .o_flag       (lane_flag[l]),
+        .o_check_fail (lane_check_fail[l]),
+        .o_check_count(lane_check_count[l]),
+        .o_ones       (lane_ones[l]),
+        .o_zeros      (lane_zeros[l])
     );
   end
 
@@ -176,7 +326,7 @@ module yf_brd_win
   logic [ ROW_COUNT_W-1:0] zeros_total;
   logic [SLOT_COUNT_W-1:0] check_total;
 
-  assign hand_over = ctrl.egress_event[WIN_EGRESS_STEPS-1];
+  assign hand_over = egress_r[3];
 
   always_comb begin
     ones_total  = '0;
@@ -201,9 +351,9 @@ module yf_brd_win
 
   always_ff @(posedge i_clk) begin
     if (hand_over) begin
-      o_row_first         <= egress_first;
+      o_row_first         <= egress_first_r;
       o_row_info          <= lane_info;
-      o_row_fail          <= (lane_flag != '0) || (lane_check_fail != '0) || egress_early;
+      o_row_fail          <= (lane_flag != '0) || (lane_check_fail != '0) || egress_early_r;
       o_row_ones          <= ones_total;
       o_row_zeros         <= zeros_total;
       o_row_uncorrectable <= check_total;

@@ -2,8 +2,11 @@
 // yf_brd_win_bank.sv : one window bank with its agent ports
 // =============================================================================
 
-module yf_brd_win_bank #(
+module yf_brd_win_bank
+  import yf_ram_pkg::*;
+#(
     parameter  int unsigned             WIDTH       = 1280,
+    parameter  ram_shape_e              SHAPE       = FAKERAM7_64X256,
     parameter  int unsigned             DEPTH       = 11,
     parameter  int unsigned             PORTS       = 2,
     parameter  logic        [PORTS-1:0] WRITE_PORTS = '0,
@@ -42,7 +45,8 @@ module yf_brd_win_bank #(
 
   yf_ram_1p #(
       .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .SHAPE(SHAPE)
   ) u_ram (
       .i_clk       (i_clk),
       .i_enable    (enable),

@@ -11,23 +11,29 @@ module yf_brd_win_final
     localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_W + 1),
     localparam int unsigned SUMS          = 4,
     localparam int unsigned SUM_COUNT_W   = $clog2(GROUP_W * GROUPS / SUMS + 1),
-    localparam int unsigned CHECK_COUNT_W = $clog2(BRD_B + 1)
+    localparam int unsigned CHECK_COUNT_W = $clog2(BRD_B + 1),
+    localparam int unsigned FLAG_ROWS     = 32,
+    localparam int unsigned FLAG_INDEX_W  = $clog2(FLAG_ROWS)
 ) (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  logic                                              i_beat,
-    input  logic                                              i_clear,
-    input  logic                                              i_flag_shift,
-    input  logic                                              i_flag_set,
-    input  logic                                              i_check,
-    input  logic                                              i_sum,
-    input  hard_block_t [   BRD_COLUMNS-1:0]                  i_final,
-    output logic        [BRD_ROW_INFO_W-1:0]                  o_info,
-    output logic                                              o_flag,
-    output logic                                              o_check_fail,
-    output logic        [ CHECK_COUNT_W-1:0]                  o_check_count,
-    output logic        [          SUMS-1:0][SUM_COUNT_W-1:0] o_ones,
-    output logic        [          SUMS-1:0][SUM_COUNT_W-1:0] o_zeros
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_beat,
+    input  logic                                             i_clear,
+    input  logic                                             i_flag_set,
+    input  logic       [  FLAG_INDEX_W-1:0]                  i_flag_slot,
+    input  logic       [     BRD_COLUMNS:0]                  i_flag_rows,
+    input  logic       [  FLAG_INDEX_W-1:0]                  i_egress_slot,
+    input  logic                                             i_load,
+    input  logic                                             i_check,
+    input  logic                                             i_sum,
+    input  bit_block_t [   BRD_COLUMNS-1:0]                  i_decision,
+    input  bit_block_t [   BRD_COLUMNS-1:0]                  i_sign,
+    output logic       [BRD_ROW_INFO_W-1:0]                  o_info,
+    output logic                                             o_flag,
+    output logic                                             o_check_fail,
+    output logic       [ CHECK_COUNT_W-1:0]                  o_check_count,
+    output logic       [          SUMS-1:0][SUM_COUNT_W-1:0] o_ones,
+    output logic       [          SUMS-1:0][SUM_COUNT_W-1:0] o_zeros
 );
 
   localparam int unsigned HALF = BRD_N;
@@ -36,33 +42,63 @@ module yf_brd_win_final
   // ===========================================================================
   // Row fail flags
   // ===========================================================================
-  // Index d holds row s - 101 + d of the slot whose stage 5 result is applied.
-  logic [WIN_LIVE_ROWS-1:0] flag_r;
-  logic                     flag_row_r;
-  logic [WIN_LIVE_ROWS-1:0] flag_set_mask;
+  // Flags sit at their row modulo 32. A stage 5 decode of slot s flags its back
+  // row s - 80 (bit 8 of the row mask) and the front rows s - 101 + 2C (bit C)
+  // that are not history. Egress of slot s takes and clears row s - 104.
+  localparam int unsigned BACK_LAG = 80;
+  localparam int unsigned FRONT_LAG = 101;
+  localparam int unsigned EGRESS_LAG = 104;
+
+  logic [   FLAG_ROWS-1:0] flag_r;
+  logic                    flag_row_r;
+  logic [   FLAG_ROWS-1:0] flag_set_mask;
+  logic [FLAG_INDEX_W-1:0] egress_row;
 
   always_comb begin
     flag_set_mask = '0;
     for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-      flag_set_mask[2*c] = 1'b1;
+      if (i_flag_rows[c]) begin
+        flag_set_mask[FLAG_INDEX_W'(i_flag_slot - FLAG_INDEX_W'(FRONT_LAG) + FLAG_INDEX_W'(2 * c))] =
+            1'b1;
+      end
     end
-    flag_set_mask[WIN_LIVE_ROWS-1] = 1'b1;
+    if (i_flag_rows[BRD_COLUMNS]) begin
+      flag_set_mask[FLAG_INDEX_W'(i_flag_slot-FLAG_INDEX_W'(BACK_LAG))] = 1'b1;
+    end
   end
+
+  assign egress_row = i_egress_slot - FLAG_INDEX_W'(EGRESS_LAG);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      flag_r <= '0;
-    end else if (i_beat) begin
-      if (i_flag_set) begin
+      flag_r     <= '0;
+      flag_row_r <= 1'b0;
+    end else begin
+      if (i_load) begin
+        flag_row_r         <= flag_r[egress_row];
+        flag_r[egress_row] <= 1'b0;
+      end
+      if (i_beat && i_flag_set) begin
         flag_r <= flag_r | flag_set_mask;
-      end else if (i_flag_shift) begin
-        flag_r     <= {1'b0, flag_r[WIN_LIVE_ROWS-1:1]};
-        flag_row_r <= flag_r[0];
       end
     end
   end
 
   assign o_flag = flag_row_r;
+
+  // ===========================================================================
+  // Final words
+  // ===========================================================================
+  // The D and G macro outputs are captured here in the cycle after the egress read.
+  bit_block_t [BRD_COLUMNS-1:0] decision_r;
+  bit_block_t [BRD_COLUMNS-1:0] sign_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_load) begin
+      decision_r <= i_decision;
+      sign_r     <= i_sign;
+    end
+  end
 
   // ===========================================================================
   // Final check contributions
@@ -76,10 +112,10 @@ module yf_brd_win_final
     for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
       for (int unsigned r = 0; r < BRD_B; r++) begin
         for (int unsigned j = 0; j < BRD_B; j++) begin
-          if (i_final[c].decision[BRD_B*r+j]) begin
+          if (decision_r[c][BRD_B*r+j]) begin
             back_check[r] ^= CHECK_COLUMNS[HALF+BRD_B*c+j];
           end
-          if (i_final[c].decision[BRD_B*j+r]) begin
+          if (decision_r[c][BRD_B*j+r]) begin
             front_check[c][r] ^= CHECK_COLUMNS[BRD_B*c+j];
           end
         end
@@ -130,10 +166,8 @@ module yf_brd_win_final
   always_comb begin
     for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
       for (int unsigned p = 0; p < WIN_BLOCK; p++) begin
-        ones_bits[(WIN_BLOCK*c+p)/GROUP_W][p%GROUP_W] =
-            i_final[c].decision[p] && !i_final[c].sign[p];
-        zeros_bits[(WIN_BLOCK*c+p)/GROUP_W][p%GROUP_W] =
-            !i_final[c].decision[p] && i_final[c].sign[p];
+        ones_bits[(WIN_BLOCK*c+p)/GROUP_W][p%GROUP_W]  = decision_r[c][p] && !sign_r[c][p];
+        zeros_bits[(WIN_BLOCK*c+p)/GROUP_W][p%GROUP_W] = !decision_r[c][p] && sign_r[c][p];
       end
     end
   end
@@ -182,7 +216,7 @@ module yf_brd_win_final
   always_comb begin
     for (int unsigned i = 0; i < BRD_B; i++) begin
       for (int unsigned k = 0; k < BRD_INFO_W; k++) begin
-        o_info[BRD_INFO_W*i+k] = i_final[k/BRD_B].decision[BRD_B*i+k%BRD_B];
+        o_info[BRD_INFO_W*i+k] = decision_r[k/BRD_B][BRD_B*i+k%BRD_B];
       end
     end
   end
@@ -191,9 +225,10 @@ module yf_brd_win_final
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_flag_events_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat |-> !(i_flag_set && i_flag_shift))
-  else $error("yf_brd_win_final: flag set and shift in one beat");
+  a_flag_apart_from_egress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_load && i_beat && i_flag_set |-> !flag_set_mask[egress_row])
+  else $error("yf_brd_win_final: flag set on the row leaving");
 
   a_flush_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

@@ -1,5 +1,5 @@
 // =============================================================================
-// yf_brd_win_hard.sv : hard stage issue, result capture and word merge
+// yf_brd_win_hard.sv : hard stage inputs, result sets and word merge
 // =============================================================================
 
 module yf_brd_win_hard
@@ -7,29 +7,63 @@ module yf_brd_win_hard
   import yf_brd_win_pkg::*;
 #(
     parameter bit          MERGE_FRONT  = 1'b1,
-    parameter int unsigned MERGE_COLUMN = 0
+    parameter int unsigned MERGE_COLUMN = 0,
+    parameter bit          BACK_DIRECT  = 1'b0
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_beat,
-    input  logic           [WIN_BATCHES-1:0] i_batch,
-    input  logic                             i_sign_hold,
-    input  logic           [WIN_BATCHES-1:0] i_capture,
-    input  hard_block_t    [BRD_COLUMNS-1:0] i_back,
-    input  hard_block_t    [BRD_COLUMNS-1:0] i_front,
-    input  hard_block_t                      i_merge,
-    output logic                             o_engine_valid,
-    output bit_component_t [WIN_ENGINES-1:0] o_engine_word,
-    input  logic           [WIN_ENGINES-1:0] i_engine_valid,
-    input  bit_component_t [WIN_ENGINES-1:0] i_engine_word,
-    input  bit_component_t [WIN_ENGINES-1:0] i_engine_mask,
-    input  logic           [WIN_ENGINES-1:0] i_engine_fail,
-    output hard_block_t    [BRD_COLUMNS-1:0] o_back_write,
-    output hard_block_t    [BRD_COLUMNS-1:0] o_front_write,
-    output logic                             o_fail
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_beat,
+    input  logic                                 i_flush,
+    // input registers
+    input  logic                                 i_load,
+    input  bit_block_t     [    BRD_COLUMNS-1:0] i_back,
+    input  bit_block_t     [    BRD_COLUMNS-1:0] i_front,
+    // engines
+    input  logic           [    WIN_BATCHES-1:0] i_batch,
+    output logic                                 o_engine_valid,
+    output bit_component_t [    WIN_ENGINES-1:0] o_engine_word,
+    input  logic           [    WIN_ENGINES-1:0] i_engine_valid,
+    input  bit_component_t [    WIN_ENGINES-1:0] i_engine_word,
+    input  bit_component_t [    WIN_ENGINES-1:0] i_engine_mask,
+    input  logic           [    WIN_ENGINES-1:0] i_engine_fail,
+    // result sets
+    input  logic           [    WIN_BATCHES-1:0] i_capture,
+    input  logic                                 i_capture_set,
+    input  logic                                 i_write_set,
+    input  bit_block_t                           i_merge,
+    output bit_block_t     [    BRD_COLUMNS-1:0] o_back_write,
+    output bit_block_t     [    BRD_COLUMNS-1:0] o_front_write,
+    output logic           [WIN_RESULT_SETS-1:0] o_fail
 );
 
   localparam int unsigned HALF = BRD_N;
+
+  // ===========================================================================
+  // Input registers
+  // ===========================================================================
+  // Stage 4 forms its back blocks from its own registers in the batch beats.
+  bit_block_t [BRD_COLUMNS-1:0] back;
+  bit_block_t [BRD_COLUMNS-1:0] front_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat && i_load) begin
+      front_r <= i_front;
+    end
+  end
+
+  if (BACK_DIRECT) begin : g_back_direct
+    assign back = i_back;
+  end else begin : g_back_register
+    bit_block_t [BRD_COLUMNS-1:0] back_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_beat && i_load) begin
+        back_r <= i_back;
+      end
+    end
+
+    assign back = back_r;
+  end
 
   // ===========================================================================
   // Batch select and transpose
@@ -40,10 +74,8 @@ module yf_brd_win_hard
       for (int unsigned b = 0; b < WIN_BATCHES; b++) begin
         for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
           for (int unsigned i = 0; i < BRD_B; i++) begin
-            o_engine_word[e][BRD_B*c+i] |=
-                i_batch[b] && i_front[c].decision[BRD_B*i+WIN_BATCHES*b+e];
-            o_engine_word[e][HALF+BRD_B*c+i] |=
-                i_batch[b] && i_back[c].decision[BRD_B*(WIN_BATCHES*b+e)+i];
+            o_engine_word[e][BRD_B*c+i] |= i_batch[b] && front_r[c][BRD_B*i+WIN_BATCHES*b+e];
+            o_engine_word[e][HALF+BRD_B*c+i] |= i_batch[b] && back[c][BRD_B*(WIN_BATCHES*b+e)+i];
           end
         end
       end
@@ -53,46 +85,38 @@ module yf_brd_win_hard
   assign o_engine_valid = (i_batch != '0);
 
   // ===========================================================================
-  // Channel signs
+  // Result sets
   // ===========================================================================
-  // The read words leave the macro outputs at the next slot, so the signs are
-  // taken in the last batch beat and moved to the results with batch 0.
-  bit_block_t [BRD_COLUMNS-1:0] back_sign_r;
-  bit_block_t [BRD_COLUMNS-1:0] front_sign_r;
-  bit_block_t [BRD_COLUMNS-1:0] result_back_sign_r;
-  bit_block_t [BRD_COLUMNS-1:0] result_front_sign_r;
+  bit_component_t [WIN_RESULT_SETS-1:0][BRD_B-1:0]            word_r;
+  logic           [WIN_RESULT_SETS-1:0][BRD_B-1:0][BRD_B-1:0] merge_mask_r;
+  logic           [WIN_RESULT_SETS-1:0][BRD_B-1:0]            fail_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_beat && i_sign_hold) begin
-      for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-        back_sign_r[c]  <= i_back[c].sign;
-        front_sign_r[c] <= i_front[c].sign;
+    if (!i_rst_n || i_flush) begin
+      fail_r <= '0;
+    end else if (i_beat) begin
+      for (int unsigned b = 0; b < WIN_BATCHES; b++) begin
+        if (i_capture[b]) begin
+          for (int unsigned e = 0; e < WIN_ENGINES; e++) begin
+            fail_r[i_capture_set][WIN_BATCHES*b+e] <= i_engine_fail[e];
+          end
+        end
       end
     end
-    if (i_beat && i_capture[0]) begin
-      result_back_sign_r  <= back_sign_r;
-      result_front_sign_r <= front_sign_r;
-    end
   end
-
-  // ===========================================================================
-  // Results
-  // ===========================================================================
-  bit_component_t [BRD_B-1:0]            word_r;
-  logic           [BRD_B-1:0][BRD_B-1:0] merge_mask_r;
-  logic           [BRD_B-1:0]            fail_r;
 
   always_ff @(posedge i_clk) begin
     if (i_beat) begin
       for (int unsigned b = 0; b < WIN_BATCHES; b++) begin
         if (i_capture[b]) begin
           for (int unsigned e = 0; e < WIN_ENGINES; e++) begin
-            word_r[WIN_BATCHES*b+e] <= i_engine_word[e];
-            fail_r[WIN_BATCHES*b+e] <= i_engine_fail[e];
+            word_r[i_capture_set][WIN_BATCHES*b+e] <= i_engine_word[e];
             if (MERGE_FRONT) begin
-              merge_mask_r[WIN_BATCHES*b+e] <= i_engine_mask[e][BRD_B*MERGE_COLUMN+:BRD_B];
+              merge_mask_r[i_capture_set][WIN_BATCHES*b+e] <=
+                  i_engine_mask[e][BRD_B*MERGE_COLUMN+:BRD_B];
             end else begin
-              merge_mask_r[WIN_BATCHES*b+e] <= i_engine_mask[e][HALF+BRD_B*MERGE_COLUMN+:BRD_B];
+              merge_mask_r[i_capture_set][WIN_BATCHES*b+e] <=
+                  i_engine_mask[e][HALF+BRD_B*MERGE_COLUMN+:BRD_B];
             end
           end
         end
@@ -100,41 +124,42 @@ module yf_brd_win_hard
     end
   end
 
-  assign o_fail = (fail_r != '0);
+  // a decode fails when one of its components fails
+  always_comb begin
+    for (int unsigned k = 0; k < WIN_RESULT_SETS; k++) begin
+      o_fail[k] = (fail_r[k] != '0);
+    end
+  end
 
   // ===========================================================================
   // Write words
   // ===========================================================================
-  // The merge column takes the word the other hard stage wrote one slot
-  // earlier and replaces only the bits this decode corrected.
+  // The merge column takes the word that the other hard stage wrote for the
+  // slot before and replaces only the bits that this decode corrected.
   bit_block_t merge_mask;
 
   always_comb begin
     for (int unsigned r = 0; r < BRD_B; r++) begin
       for (int unsigned j = 0; j < BRD_B; j++) begin
-        merge_mask[MERGE_FRONT?BRD_B*j+r : BRD_B*r+j] = merge_mask_r[r][j];
+        merge_mask[MERGE_FRONT?BRD_B*j+r : BRD_B*r+j] = merge_mask_r[i_write_set][r][j];
       end
     end
 
     for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-      o_back_write[c].sign  = result_back_sign_r[c];
-      o_front_write[c].sign = result_front_sign_r[c];
       for (int unsigned r = 0; r < BRD_B; r++) begin
         for (int unsigned j = 0; j < BRD_B; j++) begin
-          o_back_write[c].decision[BRD_B*r+j]  = word_r[r][HALF+BRD_B*c+j];
-          o_front_write[c].decision[BRD_B*j+r] = word_r[r][BRD_B*c+j];
+          o_back_write[c][BRD_B*r+j]  = word_r[i_write_set][r][HALF+BRD_B*c+j];
+          o_front_write[c][BRD_B*j+r] = word_r[i_write_set][r][BRD_B*c+j];
         end
       end
     end
 
     if (MERGE_FRONT) begin
-      o_front_write[MERGE_COLUMN].sign = i_merge.sign;
-      o_front_write[MERGE_COLUMN].decision = (i_merge.decision & ~merge_mask) |
-                                             (o_front_write[MERGE_COLUMN].decision & merge_mask);
+      o_front_write[MERGE_COLUMN] = (i_merge & ~merge_mask) |
+                                    (o_front_write[MERGE_COLUMN] & merge_mask);
     end else begin
-      o_back_write[MERGE_COLUMN].sign = i_merge.sign;
-      o_back_write[MERGE_COLUMN].decision = (i_merge.decision & ~merge_mask) |
-                                            (o_back_write[MERGE_COLUMN].decision & merge_mask);
+      o_back_write[MERGE_COLUMN] = (i_merge & ~merge_mask) |
+                                   (o_back_write[MERGE_COLUMN] & merge_mask);
     end
   end
 

@@ -1,19 +1,18 @@
 // =============================================================================
-// yf_brd_win_lane.sv : banks, operand selects and stages of one lane
+// yf_brd_win_lane.sv : banks, captures and stages of one lane
 // =============================================================================
 
 module yf_brd_win_lane
   import yf_pkg::*;
   import yf_brd_win_pkg::*;
-#(
-    localparam int unsigned SUMS          = 4,
-    localparam int unsigned SUM_COUNT_W   = $clog2(BRD_B * BRD_N / SUMS + 1),
-    localparam int unsigned CHECK_COUNT_W = $clog2(BRD_B + 1)
-) (
+(
     input  logic                                                  i_clk,
     input  logic                                                  i_rst_n,
-    input  win_ctrl_t                                             i_ctrl,
-    input  logic           [BRD_LANE_BEAT_W-1:0][      LLR_W-1:0] i_llr,
+    input  win_time_t                                             i_time,
+    input  win_pos_t                                              i_pos,
+    input  logic           [     WIN_STAGES-1:0][ WIN_TRIP_W-1:0] i_trip,
+    input  logic           [     WIN_STAGES-1:0][ WIN_TRIP_W-1:0] i_trip_set,
+    input  llr_block_t     [    BRD_COLUMNS-1:0]                  i_arrival_row,
     // soft engines
     output logic           [    SOFT_STAGES-1:0]                  o_soft_valid,
     output llr_component_t [    SOFT_STAGES-1:0][WIN_ENGINES-1:0] o_soft_channel,
@@ -28,22 +27,12 @@ module yf_brd_win_lane
     input  bit_component_t [WIN_HARD_STAGES-1:0][WIN_ENGINES-1:0] i_hard_word,
     input  bit_component_t [WIN_HARD_STAGES-1:0][WIN_ENGINES-1:0] i_hard_mask,
     input  logic           [WIN_HARD_STAGES-1:0][WIN_ENGINES-1:0] i_hard_fail,
-    // row hand-over
-    output logic           [ BRD_ROW_INFO_W-1:0]                  o_info,
-    output logic                                                  o_flag,
-    output logic                                                  o_check_fail,
-    output logic           [  CHECK_COUNT_W-1:0]                  o_check_count,
-    output logic           [           SUMS-1:0][SUM_COUNT_W-1:0] o_ones,
-    output logic           [           SUMS-1:0][SUM_COUNT_W-1:0] o_zeros
+    // egress
+    output bit_block_t     [    BRD_COLUMNS-1:0]                  o_final,
+    output bit_block_t     [    BRD_COLUMNS-1:0]                  o_sign,
+    output logic                                                  o_stage5_fail
 );
 
-  localparam int unsigned SOFT_DEPTH = WIN_SOFT_ROWS / WIN_CLASSES;
-  localparam int unsigned HARD_DEPTH = WIN_HARD_ROWS / WIN_CLASSES;
-  localparam int unsigned SOFT_ADDR_W = $clog2(SOFT_DEPTH);
-  localparam int unsigned HARD_ADDR_W = $clog2(HARD_DEPTH);
-  localparam int unsigned FINAL_ADDR_W = $clog2(WIN_FINAL_ROWS);
-
-  // stage indices
   localparam int unsigned S1 = 0;
   localparam int unsigned S2 = 1;
   localparam int unsigned S3 = 2;
@@ -53,123 +42,87 @@ module yf_brd_win_lane
   localparam llr_block_t HISTORY_BLOCK = {WIN_BLOCK{HISTORY_LLR}};
 
   logic beat;
-  assign beat = i_ctrl.beat;
+  logic [WIN_SLOT_BEATS-1:0] phase;
+  logic write_set;
+
+  assign beat      = i_time.beat;
+  assign phase     = i_time.phase;
+  // every landing lag is odd, so writes take the set of the other parity
+  assign write_set = !i_time.parity;
 
   // ===========================================================================
-  // Arrival
+  // Read requests
   // ===========================================================================
-  llr_block_t [BRD_COLUMNS-1:0] arrival_row;
+  function automatic logic reads(logic [WIN_STAGES-1:0] active, int unsigned stage,
+                                 logic [WIN_SLOT_BEATS-1:0] phase_now, logic history);
+    return active[stage-1] && phase_now[read_beat(stage)] && !history;
+  endfunction
 
-  yf_brd_win_arrival u_arrival (
-      .i_clk          (i_clk),
-      .i_beat         (beat),
-      .i_llr          (i_llr),
-      .i_fill         (i_ctrl.fill),
-      .i_buffer       (i_ctrl.buffer),
-      .i_chunk_current(i_ctrl.chunk_current),
-      .i_chunk_next   (i_ctrl.chunk_next),
-      .i_load         (i_ctrl.slot_event[WIN_READ_BEAT]),
-      .o_row          (arrival_row)
-  );
+  function automatic logic writes(logic [WIN_SLOT_BEATS-1:0] phase_now, logic [2:0] write_beat,
+                                  logic history);
+    return phase_now[write_beat] && !history;
+  endfunction
 
   // ===========================================================================
-  // Operand selects
+  // Result words
   // ===========================================================================
-  // The counters move on at the end of a slot while the last batch can still
-  // be in flight, so each stage keeps its bank classes from the read beat.
-  logic [WIN_STAGES-1:0][WIN_CLASSES-1:0]                  back_sel_r;
-  logic [WIN_STAGES-1:0][BRD_COLUMNS-1:0][WIN_CLASSES-1:0] front_sel_r;
-  logic [WIN_STAGES-1:0][BRD_COLUMNS-1:0]                  front_history_r;
-
-  always_ff @(posedge i_clk) begin
-    if (beat && i_ctrl.slot_event[WIN_READ_BEAT]) begin
-      for (int unsigned t = 0; t < WIN_STAGES; t++) begin
-        back_sel_r[t] <= i_ctrl.read_back[t].class_sel;
-        for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-          front_sel_r[t][c]     <= i_ctrl.read_front[t][c].class_sel;
-          front_history_r[t][c] <= i_ctrl.read_front[t][c].history;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Requests
-  // ===========================================================================
-  logic [     WIN_STAGES-1:0]                  back_read;
-  logic [     WIN_STAGES-1:0][BRD_COLUMNS-1:0] front_read;
-  logic [    SOFT_STAGES-1:0]                  soft_back_write;
-  logic [    SOFT_STAGES-1:0][BRD_COLUMNS-1:0] soft_front_write;
-  logic [WIN_HARD_STAGES-1:0]                  hard_back_write;
-  logic [WIN_HARD_STAGES-1:0][BRD_COLUMNS-1:0] hard_front_write;
-  logic                                        arrival_write;
-  logic                                        egress_read;
-
-  yf_brd_win_requests u_requests (
-      .i_ctrl            (i_ctrl),
-      .o_back_read       (back_read),
-      .o_front_read      (front_read),
-      .o_soft_back_write (soft_back_write),
-      .o_soft_front_write(soft_front_write),
-      .o_hard_back_write (hard_back_write),
-      .o_hard_front_write(hard_front_write),
-      .o_arrival_write   (arrival_write),
-      .o_egress_read     (egress_read)
-  );
-
-  // ===========================================================================
-  // Soft stage and hard stage write words
-  // ===========================================================================
-  ext_block_t  [    SOFT_STAGES-1:0][BRD_COLUMNS-1:0] soft_back_word;
-  ext_block_t  [    SOFT_STAGES-1:0][BRD_COLUMNS-1:0] soft_front_word;
-  hard_block_t [WIN_HARD_STAGES-1:0][BRD_COLUMNS-1:0] hard_back_word;
-  hard_block_t [WIN_HARD_STAGES-1:0][BRD_COLUMNS-1:0] hard_front_word;
+  ext_block_t [    SOFT_STAGES-1:0][BRD_COLUMNS-1:0] soft_back_word;
+  ext_block_t [    SOFT_STAGES-1:0][BRD_COLUMNS-1:0] soft_front_word;
+  bit_block_t [    SOFT_STAGES-1:0][BRD_COLUMNS-1:0] soft_sign_word;
+  bit_block_t [WIN_HARD_STAGES-1:0][BRD_COLUMNS-1:0] hard_back_word;
+  bit_block_t [WIN_HARD_STAGES-1:0][BRD_COLUMNS-1:0] hard_front_word;
+  bit_block_t [    BRD_COLUMNS-1:0]                  stage4_sign_word;
 
   // ===========================================================================
   // Banks
   // ===========================================================================
-  llr_block_t  [    BRD_COLUMNS-1:0][WIN_CLASSES-1:0] llr_q;
-  ext_block_t  [    BRD_COLUMNS-1:0][WIN_CLASSES-1:0] back_ext_q;
-  ext_block_t  [    BRD_COLUMNS-1:0][WIN_CLASSES-1:0] front_ext_q;
-  hard_block_t [    BRD_COLUMNS-1:0][WIN_CLASSES-1:0] hard_q;
-  hard_block_t [    BRD_COLUMNS-1:0]                  final_q;
+  llr_block_t [    BRD_COLUMNS-1:0][   WIN_PAIR-1:0] llr_q;
+  ext_block_t [    BRD_COLUMNS-1:0][   WIN_PAIR-1:0] back_ext_q;
+  ext_block_t [    BRD_COLUMNS-1:0]                  front_ext_q;
+  bit_block_t [    BRD_COLUMNS-1:0][   WIN_PAIR-1:0] hard_q;
+  bit_block_t [    BRD_COLUMNS-1:0]                  sign_q;
 
   for (genvar c = 0; c < BRD_COLUMNS; c++) begin : g_column
-    for (genvar k = 0; k < WIN_CLASSES; k++) begin : g_class
-      // LLR: stage 1-3 front, stage 2-4 back, arrival write
+    localparam bit LOW = (c < WIN_FIRST_H_COLUMN);
+
+    for (genvar k = 0; k < WIN_PAIR; k++) begin : g_pair
+      // L: stage 1 to 3 front, stage 2 to 4 back, arrival
       localparam int unsigned LLR_PORTS = 7;
-      logic       [LLR_PORTS-1:0]                  llr_request;
-      logic       [LLR_PORTS-1:0][SOFT_ADDR_W-1:0] llr_addr;
-      llr_block_t [LLR_PORTS-1:0]                  llr_data;
+      logic       [LLR_PORTS-1:0]                            llr_request;
+      logic       [LLR_PORTS-1:0][$clog2(WIN_LLR_DEPTH)-1:0] llr_addr;
+      llr_block_t [LLR_PORTS-1:0]                            llr_data;
 
       assign llr_request = {
-        arrival_write && i_ctrl.read_back[S1].class_sel[k],
-        back_read[S4] && i_ctrl.read_back[S4].class_sel[k],
-        front_read[S3][c] && i_ctrl.read_front[S3][c].class_sel[k],
-        back_read[S3] && i_ctrl.read_back[S3].class_sel[k],
-        front_read[S2][c] && i_ctrl.read_front[S2][c].class_sel[k],
-        back_read[S2] && i_ctrl.read_back[S2].class_sel[k],
-        front_read[S1][c] && i_ctrl.read_front[S1][c].class_sel[k]
+        writes(phase, 3'(WIN_ARRIVAL_BEAT), i_pos.arrival.history) && i_pos.arrival.bank == k,
+        LOW && reads(
+            i_time.active, 4, phase, i_pos.back_llr[S4].history
+        ) && i_pos.back_llr[S4].bank == k,
+        reads(
+            i_time.active, 3, phase, i_pos.front_llr[S3][c].history
+        ) && i_pos.front_llr[S3][c].bank == k,
+        reads(i_time.active, 3, phase, i_pos.back_llr[S3].history) && i_pos.back_llr[S3].bank == k,
+        reads(
+            i_time.active, 2, phase, i_pos.front_llr[S2][c].history
+        ) && i_pos.front_llr[S2][c].bank == k,
+        reads(i_time.active, 2, phase, i_pos.back_llr[S2].history) && i_pos.back_llr[S2].bank == k,
+        reads(
+            i_time.active, 1, phase, i_pos.front_llr[S1][c].history
+        ) && i_pos.front_llr[S1][c].bank == k
       };
       assign llr_addr = {
-        SOFT_ADDR_W'(i_ctrl.read_back[S1].addr),
-        SOFT_ADDR_W'(i_ctrl.read_back[S4].addr),
-        SOFT_ADDR_W'(i_ctrl.read_front[S3][c].addr),
-        SOFT_ADDR_W'(i_ctrl.read_back[S3].addr),
-        SOFT_ADDR_W'(i_ctrl.read_front[S2][c].addr),
-        SOFT_ADDR_W'(i_ctrl.read_back[S2].addr),
-        SOFT_ADDR_W'(i_ctrl.read_front[S1][c].addr)
+        $clog2(WIN_LLR_DEPTH)'(i_pos.arrival.addr),
+        $clog2(WIN_LLR_DEPTH)'(i_pos.back_llr[S4].addr),
+        $clog2(WIN_LLR_DEPTH)'(i_pos.front_llr[S3][c].addr),
+        $clog2(WIN_LLR_DEPTH)'(i_pos.back_llr[S3].addr),
+        $clog2(WIN_LLR_DEPTH)'(i_pos.front_llr[S2][c].addr),
+        $clog2(WIN_LLR_DEPTH)'(i_pos.back_llr[S2].addr),
+        $clog2(WIN_LLR_DEPTH)'(i_pos.front_llr[S1][c].addr)
       };
-      always_comb begin
-        for (int unsigned p = 0; p < LLR_PORTS; p++) begin
-          llr_data[p] = '0;
-        end
-        llr_data[LLR_PORTS-1] = arrival_row[c];
-      end
+      assign llr_data = {i_arrival_row[c], {(LLR_PORTS - 1) {llr_block_t'('0)}}};
 
       yf_brd_win_bank #(
           .WIDTH      ($bits(llr_block_t)),
-          .DEPTH      (SOFT_DEPTH),
+          .DEPTH      (WIN_LLR_DEPTH),
           .PORTS      (LLR_PORTS),
           .WRITE_PORTS(7'b100_0000)
       ) u_llr (
@@ -182,42 +135,46 @@ module yf_brd_win_lane
           .o_read_data (llr_q[c][k])
       );
 
-      // BE: stage 1-3 front, stage 4 back, stage 1-3 back writes
+      // BE: stage 1 to 3 front and stage 4 reads, stage 1 to 3 back writes
       localparam int unsigned BE_PORTS = 7;
-      logic       [BE_PORTS-1:0]                  be_request;
-      logic       [BE_PORTS-1:0][SOFT_ADDR_W-1:0] be_addr;
-      ext_block_t [BE_PORTS-1:0]                  be_data;
+      logic       [BE_PORTS-1:0]                             be_request;
+      logic       [BE_PORTS-1:0][$clog2(WIN_BACK_DEPTH)-1:0] be_addr;
+      ext_block_t [BE_PORTS-1:0]                             be_data;
 
       assign be_request = {
-        soft_back_write[S3] && i_ctrl.soft_back[S3].class_sel[k],
-        soft_back_write[S2] && i_ctrl.soft_back[S2].class_sel[k],
-        soft_back_write[S1] && i_ctrl.soft_back[S1].class_sel[k],
-        back_read[S4] && i_ctrl.read_back[S4].class_sel[k],
-        front_read[S3][c] && i_ctrl.read_front[S3][c].class_sel[k],
-        front_read[S2][c] && i_ctrl.read_front[S2][c].class_sel[k],
-        front_read[S1][c] && i_ctrl.read_front[S1][c].class_sel[k]
+        writes(phase, 3, i_pos.be_write[S3].history) && i_pos.be_write[S3].bank == k,
+        writes(phase, 2, i_pos.be_write[S2].history) && i_pos.be_write[S2].bank == k,
+        writes(phase, 1, i_pos.be_write[S1].history) && i_pos.be_write[S1].bank == k,
+        LOW && reads(i_time.active, 4, phase, i_pos.back_be.history) && i_pos.back_be.bank == k,
+        reads(
+            i_time.active, 3, phase, i_pos.front_be[S3][c].history
+        ) && i_pos.front_be[S3][c].bank == k,
+        reads(
+            i_time.active, 2, phase, i_pos.front_be[S2][c].history
+        ) && i_pos.front_be[S2][c].bank == k,
+        reads(
+            i_time.active, 1, phase, i_pos.front_be[S1][c].history
+        ) && i_pos.front_be[S1][c].bank == k
       };
       assign be_addr = {
-        SOFT_ADDR_W'(i_ctrl.soft_back[S3].addr),
-        SOFT_ADDR_W'(i_ctrl.soft_back[S2].addr),
-        SOFT_ADDR_W'(i_ctrl.soft_back[S1].addr),
-        SOFT_ADDR_W'(i_ctrl.read_back[S4].addr),
-        SOFT_ADDR_W'(i_ctrl.read_front[S3][c].addr),
-        SOFT_ADDR_W'(i_ctrl.read_front[S2][c].addr),
-        SOFT_ADDR_W'(i_ctrl.read_front[S1][c].addr)
+        $clog2(WIN_BACK_DEPTH)'(i_pos.be_write[S3].addr),
+        $clog2(WIN_BACK_DEPTH)'(i_pos.be_write[S2].addr),
+        $clog2(WIN_BACK_DEPTH)'(i_pos.be_write[S1].addr),
+        $clog2(WIN_BACK_DEPTH)'(i_pos.back_be.addr),
+        $clog2(WIN_BACK_DEPTH)'(i_pos.front_be[S3][c].addr),
+        $clog2(WIN_BACK_DEPTH)'(i_pos.front_be[S2][c].addr),
+        $clog2(WIN_BACK_DEPTH)'(i_pos.front_be[S1][c].addr)
       };
-      always_comb begin
-        for (int unsigned p = 0; p < 7; p++) begin
-          be_data[p] = '0;
-        end
-        be_data[6] = soft_back_word[S3][c];
-        be_data[5] = soft_back_word[S2][c];
-        be_data[4] = soft_back_word[S1][c];
-      end
+      assign be_data = {
+        soft_back_word[S3][c],
+        soft_back_word[S2][c],
+        soft_back_word[S1][c],
+        {(BE_PORTS - 3) {ext_block_t'('0)}}
+      };
 
       yf_brd_win_bank #(
           .WIDTH      ($bits(ext_block_t)),
-          .DEPTH      (SOFT_DEPTH),
+          .DEPTH      (WIN_BACK_DEPTH),
           .PORTS      (BE_PORTS),
           .WRITE_PORTS(7'b111_0000)
       ) u_back_ext (
@@ -230,88 +187,53 @@ module yf_brd_win_lane
           .o_read_data (back_ext_q[c][k])
       );
 
-      // FE: stage 2-4 back, stage 1-3 front writes
-      localparam int unsigned FE_PORTS = 6;
-      logic       [FE_PORTS-1:0]                  fe_request;
-      logic       [FE_PORTS-1:0][SOFT_ADDR_W-1:0] fe_addr;
-      ext_block_t [FE_PORTS-1:0]                  fe_data;
-
-      assign fe_request = {
-        soft_front_write[S3][c] && i_ctrl.soft_front[S3][c].class_sel[k],
-        soft_front_write[S2][c] && i_ctrl.soft_front[S2][c].class_sel[k],
-        soft_front_write[S1][c] && i_ctrl.soft_front[S1][c].class_sel[k],
-        back_read[S4] && i_ctrl.read_back[S4].class_sel[k],
-        back_read[S3] && i_ctrl.read_back[S3].class_sel[k],
-        back_read[S2] && (c >= WIN_FIRST_FE_COLUMN) && i_ctrl.read_back[S2].class_sel[k]
-      };
-      assign fe_addr = {
-        SOFT_ADDR_W'(i_ctrl.soft_front[S3][c].addr),
-        SOFT_ADDR_W'(i_ctrl.soft_front[S2][c].addr),
-        SOFT_ADDR_W'(i_ctrl.soft_front[S1][c].addr),
-        SOFT_ADDR_W'(i_ctrl.read_back[S4].addr),
-        SOFT_ADDR_W'(i_ctrl.read_back[S3].addr),
-        SOFT_ADDR_W'(i_ctrl.read_back[S2].addr)
-      };
-      always_comb begin
-        for (int unsigned p = 0; p < 6; p++) begin
-          fe_data[p] = '0;
-        end
-        fe_data[5] = soft_front_word[S3][c];
-        fe_data[4] = soft_front_word[S2][c];
-        fe_data[3] = soft_front_word[S1][c];
-      end
-
-      yf_brd_win_bank #(
-          .WIDTH      ($bits(ext_block_t)),
-          .DEPTH      (SOFT_DEPTH),
-          .PORTS      (FE_PORTS),
-          .WRITE_PORTS(6'b11_1000)
-      ) u_front_ext (
-          .i_clk       (i_clk),
-          .i_rst_n     (i_rst_n),
-          .i_beat      (beat),
-          .i_request   (fe_request),
-          .i_addr      (fe_addr),
-          .i_write_data(fe_data),
-          .o_read_data (front_ext_q[c][k])
-      );
-
-      // HD: stage 4 front, stage 5 back and front, stage 4 back and front and stage 5 back writes
-      localparam int unsigned HD_PORTS = 6;
-      logic        [HD_PORTS-1:0]                  hd_request;
-      logic        [HD_PORTS-1:0][HARD_ADDR_W-1:0] hd_addr;
-      hard_block_t [HD_PORTS-1:0]                  hd_data;
+      // D: stage 4 front, stage 5 back and front and egress reads, four writes
+      localparam int unsigned HD_PORTS = 8;
+      logic       [HD_PORTS-1:0]                             hd_request;
+      logic       [HD_PORTS-1:0][$clog2(WIN_HARD_DEPTH)-1:0] hd_addr;
+      bit_block_t [HD_PORTS-1:0]                             hd_data;
 
       assign hd_request = {
-        hard_back_write[1] && i_ctrl.hard_back[1].class_sel[k],
-        hard_front_write[0][c] && i_ctrl.hard_front[0][c].class_sel[k],
-        hard_back_write[0] && i_ctrl.hard_back[0].class_sel[k],
-        front_read[S5][c] && i_ctrl.read_front[S5][c].class_sel[k],
-        back_read[S5] && i_ctrl.read_back[S5].class_sel[k],
-        front_read[S4][c] && i_ctrl.read_front[S4][c].class_sel[k]
+        writes(phase, 3, i_pos.hard_back_write5.history) && i_pos.hard_back_write5.bank == k,
+        writes(
+            phase, 2, i_pos.hard_front_write5[c].history
+        ) && i_pos.hard_front_write5[c].bank == k,
+        writes(phase, 2, i_pos.hard_back_write4.history) && i_pos.hard_back_write4.bank == k,
+        writes(
+            phase, 0, i_pos.hard_front_write4[c].history
+        ) && i_pos.hard_front_write4[c].bank == k,
+        phase[WIN_EGRESS_BEAT] && !i_pos.egress_hard.history && i_pos.egress_hard.bank == k,
+        reads(
+            i_time.active, 5, phase, i_pos.front_hard[1][c].history
+        ) && i_pos.front_hard[1][c].bank == k,
+        reads(i_time.active, 5, phase, i_pos.back_hard.history) && i_pos.back_hard.bank == k,
+        reads(
+            i_time.active, 4, phase, i_pos.front_hard[0][c].history
+        ) && i_pos.front_hard[0][c].bank == k
       };
       assign hd_addr = {
-        HARD_ADDR_W'(i_ctrl.hard_back[1].addr),
-        HARD_ADDR_W'(i_ctrl.hard_front[0][c].addr),
-        HARD_ADDR_W'(i_ctrl.hard_back[0].addr),
-        HARD_ADDR_W'(i_ctrl.read_front[S5][c].addr),
-        HARD_ADDR_W'(i_ctrl.read_back[S5].addr),
-        HARD_ADDR_W'(i_ctrl.read_front[S4][c].addr)
+        $clog2(WIN_HARD_DEPTH)'(i_pos.hard_back_write5.addr),
+        $clog2(WIN_HARD_DEPTH)'(i_pos.hard_front_write5[c].addr),
+        $clog2(WIN_HARD_DEPTH)'(i_pos.hard_back_write4.addr),
+        $clog2(WIN_HARD_DEPTH)'(i_pos.hard_front_write4[c].addr),
+        $clog2(WIN_HARD_DEPTH)'(i_pos.egress_hard.addr),
+        $clog2(WIN_HARD_DEPTH)'(i_pos.front_hard[1][c].addr),
+        $clog2(WIN_HARD_DEPTH)'(i_pos.back_hard.addr),
+        $clog2(WIN_HARD_DEPTH)'(i_pos.front_hard[0][c].addr)
       };
-      always_comb begin
-        for (int unsigned p = 0; p < 6; p++) begin
-          hd_data[p] = '0;
-        end
-        hd_data[5] = hard_back_word[1][c];
-        hd_data[4] = hard_front_word[0][c];
-        hd_data[3] = hard_back_word[0][c];
-      end
+      assign hd_data = {
+        hard_back_word[1][c],
+        hard_front_word[1][c],
+        hard_back_word[0][c],
+        hard_front_word[0][c],
+        {(HD_PORTS - 4) {bit_block_t'('0)}}
+      };
 
       yf_brd_win_bank #(
-          .WIDTH      ($bits(hard_block_t)),
-          .DEPTH      (HARD_DEPTH),
+          .WIDTH      ($bits(bit_block_t)),
+          .DEPTH      (WIN_HARD_DEPTH),
           .PORTS      (HD_PORTS),
-          .WRITE_PORTS(6'b11_1000)
+          .WRITE_PORTS(8'b1111_0000)
       ) u_hard (
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
@@ -323,143 +245,301 @@ module yf_brd_win_lane
       );
     end
 
-    // FIN: egress read, stage 5 front write
-    logic        [1:0]                   fin_request;
-    logic        [1:0][FINAL_ADDR_W-1:0] fin_addr;
-    hard_block_t [1:0]                   fin_data;
+    // FE: stage 2 to 4 back reads, stage 1 and 2 front writes
+    localparam int unsigned FE_PORTS = 5;
+    localparam int unsigned FE1_BEAT = LOW ? 1 : 0;
+    logic       [FE_PORTS-1:0]                              fe_request;
+    logic       [FE_PORTS-1:0][$clog2(WIN_FRONT_DEPTH)-1:0] fe_addr;
+    ext_block_t [FE_PORTS-1:0]                              fe_data;
 
-    assign fin_request = {hard_front_write[1][c], egress_read};
-    assign fin_addr = {
-      FINAL_ADDR_W'(i_ctrl.hard_front[1][c].addr), FINAL_ADDR_W'(i_ctrl.egress.addr)
+    assign fe_request = {
+      (c != WIN_BYPASS_COLUMN) && writes(phase, 3, i_pos.fe_write[S2][c].history),
+      writes(phase, 3'(FE1_BEAT), i_pos.fe_write[S1][c].history),
+      LOW && reads(i_time.active, 4, phase, i_pos.back_fe[S4].history),
+      (c != WIN_BYPASS_COLUMN) && reads(i_time.active, 3, phase, i_pos.back_fe[S3].history),
+      !LOW && reads(i_time.active, 2, phase, i_pos.back_fe[S2].history)
     };
-    always_comb begin
-      fin_data    = '0;
-      fin_data[1] = hard_front_word[1][c];
-    end
+    assign fe_addr = {
+      $clog2(WIN_FRONT_DEPTH)'(i_pos.fe_write[S2][c].addr),
+      $clog2(WIN_FRONT_DEPTH)'(i_pos.fe_write[S1][c].addr),
+      $clog2(WIN_FRONT_DEPTH)'(i_pos.back_fe[S4].addr),
+      $clog2(WIN_FRONT_DEPTH)'(i_pos.back_fe[S3].addr),
+      $clog2(WIN_FRONT_DEPTH)'(i_pos.back_fe[S2].addr)
+    };
+    assign fe_data = {
+      soft_front_word[S2][c], soft_front_word[S1][c], {(FE_PORTS - 2) {ext_block_t'('0)}}
+    };
 
     yf_brd_win_bank #(
-        .WIDTH      ($bits(hard_block_t)),
-        .DEPTH      (WIN_FINAL_ROWS),
-        .PORTS      (2),
-        .WRITE_PORTS(2'b10)
-    ) u_final (
+        .WIDTH      ($bits(ext_block_t)),
+        .DEPTH      (WIN_FRONT_DEPTH),
+        .PORTS      (FE_PORTS),
+        .WRITE_PORTS(5'b11_000)
+    ) u_front_ext (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_beat      (beat),
-        .i_request   (fin_request),
-        .i_addr      (fin_addr),
-        .i_write_data(fin_data),
-        .o_read_data (final_q[c])
+        .i_request   (fe_request),
+        .i_addr      (fe_addr),
+        .i_write_data(fe_data),
+        .o_read_data (front_ext_q[c])
+    );
+
+    // G: stage 3 front or stage 4 back writes, egress read
+    localparam int unsigned G_PORTS = 2;
+    logic       [G_PORTS-1:0]                             g_request;
+    logic       [G_PORTS-1:0][$clog2(WIN_SIGN_DEPTH)-1:0] g_addr;
+    bit_block_t [G_PORTS-1:0]                             g_data;
+
+    assign g_request = {
+      LOW ? writes(
+          phase, 0, i_pos.sign_back_write4.history
+      ) : writes(
+          phase, 0, i_pos.sign_front_write[c].history
+      ),
+      phase[WIN_EGRESS_BEAT] && !i_pos.egress_sign.history
+    };
+    assign g_addr = {
+      LOW ? $clog2(
+          WIN_SIGN_DEPTH
+      )'(i_pos.sign_back_write4.addr) : $clog2(
+          WIN_SIGN_DEPTH
+      )'(i_pos.sign_front_write[c].addr),
+      $clog2(WIN_SIGN_DEPTH)'(i_pos.egress_sign.addr)
+    };
+    assign g_data = {LOW ? stage4_sign_word[c] : soft_sign_word[S3][c], bit_block_t'('0)};
+
+    yf_brd_win_bank #(
+        .WIDTH      ($bits(bit_block_t)),
+        .DEPTH      (WIN_SIGN_DEPTH),
+        .PORTS      (G_PORTS),
+        .WRITE_PORTS(2'b10)
+    ) u_sign (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_beat      (beat),
+        .i_request   (g_request),
+        .i_addr      (g_addr),
+        .i_write_data(g_data),
+        .o_read_data (sign_q[c])
     );
   end
 
   // ===========================================================================
-  // Operand data
+  // Bank selects of the reads
   // ===========================================================================
-  // One-hot AND-OR from the macro outputs; history blocks force constants.
-  llr_block_t  [WIN_STAGES-1:0][BRD_COLUMNS-1:0] back_llr;
-  ext_block_t  [WIN_STAGES-1:0][BRD_COLUMNS-1:0] back_fe;
-  ext_block_t  [WIN_STAGES-1:0][BRD_COLUMNS-1:0] back_be;
-  hard_block_t [WIN_STAGES-1:0][BRD_COLUMNS-1:0] back_hard;
-  llr_block_t  [WIN_STAGES-1:0][BRD_COLUMNS-1:0] front_llr;
-  ext_block_t  [WIN_STAGES-1:0][BRD_COLUMNS-1:0] front_be;
-  hard_block_t [WIN_STAGES-1:0][BRD_COLUMNS-1:0] front_hard;
+  // Each reader keeps the bank and history flag of its read for the capture
+  // in the next beat, when the ring counters may already have moved.
+  ring_row_t [WIN_STAGES-1:0] front_sel_r;
+  ring_pos_t [WIN_STAGES-1:0] back_sel_r;
+  logic                       back_be_bank_r;
+  logic                       egress_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (beat) begin
+      for (int unsigned t = 1; t <= WIN_STAGES; t++) begin
+        if (phase[read_beat(t)]) begin
+          if (t <= SOFT_STAGES) begin
+            front_sel_r[t-1] <= i_pos.front_llr[t-1];
+          end else begin
+            front_sel_r[t-1] <= i_pos.front_hard[t-1-SOFT_STAGES];
+          end
+          back_sel_r[t-1] <= (t == WIN_STAGES) ? i_pos.back_hard : i_pos.back_llr[t-1];
+        end
+      end
+      if (phase[read_beat(4)]) begin
+        back_be_bank_r <= i_pos.back_be.bank;
+      end
+      if (phase[WIN_EGRESS_BEAT]) begin
+        egress_bank_r <= i_pos.egress_hard.bank;
+      end
+    end
+  end
+
+  // front BE banks follow the L banks of the same row with the owner's flip
+  ring_row_t [SOFT_STAGES-1:0] front_be_sel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (beat) begin
+      for (int unsigned t = 1; t <= SOFT_STAGES; t++) begin
+        if (phase[read_beat(t)]) begin
+          front_be_sel_r[t-1] <= i_pos.front_be[t-1];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Soft stage inputs
+  // ===========================================================================
+  llr_block_t [SOFT_STAGES-1:0][BRD_COLUMNS-1:0] in_back_llr;
+  ext_block_t [SOFT_STAGES-1:0][BRD_COLUMNS-1:0] in_back_ext;
+  llr_block_t [SOFT_STAGES-1:0][BRD_COLUMNS-1:0] in_front_llr;
+  ext_block_t [SOFT_STAGES-1:0][BRD_COLUMNS-1:0] in_front_ext;
+  logic       [SOFT_STAGES-1:0][BRD_COLUMNS-1:0] in_front_history;
 
   always_comb begin
-    for (int unsigned t = 0; t < WIN_STAGES; t++) begin
+    for (int unsigned t = 0; t < SOFT_STAGES; t++) begin
       for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-        back_llr[t][c]   = '0;
-        back_fe[t][c]    = '0;
-        back_be[t][c]    = '0;
-        back_hard[t][c]  = '0;
-        front_llr[t][c]  = '0;
-        front_be[t][c]   = '0;
-        front_hard[t][c] = '0;
-        for (int unsigned k = 0; k < WIN_CLASSES; k++) begin
-          back_llr[t][c] |= back_sel_r[t][k] ? llr_q[c][k] : '0;
-          back_fe[t][c] |= back_sel_r[t][k] ? front_ext_q[c][k] : '0;
-          back_be[t][c] |= back_sel_r[t][k] ? back_ext_q[c][k] : '0;
-          back_hard[t][c] |= back_sel_r[t][k] ? hard_q[c][k] : '0;
-          if (!front_history_r[t][c]) begin
-            front_llr[t][c] |= front_sel_r[t][c][k] ? llr_q[c][k] : '0;
-            front_be[t][c] |= front_sel_r[t][c][k] ? back_ext_q[c][k] : '0;
-            front_hard[t][c] |= front_sel_r[t][c][k] ? hard_q[c][k] : '0;
-          end
-        end
-        if (front_history_r[t][c]) begin
-          front_llr[t][c] = HISTORY_BLOCK;
-        end
+        in_front_history[t][c] = front_sel_r[t][c].history;
+        in_front_llr[t][c] = front_sel_r[t][c].history ? HISTORY_BLOCK :
+            llr_q[c][front_sel_r[t][c].bank];
+        in_front_ext[t][c] = front_sel_r[t][c].history ? '0 :
+            back_ext_q[c][front_be_sel_r[t][c].bank];
+        in_back_llr[t][c] = (t == S1) ? i_arrival_row[c] : llr_q[c][back_sel_r[t].bank];
+        in_back_ext[t][c] = front_ext_q[c];
       end
     end
 
-    // stage 1 back reads the arrival row, and reads without a visible write give zero
-    back_llr[S1] = arrival_row;
+    // back extrinsics that the slot rule makes zero, and the stage 3 bypass
     for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-      back_fe[S1][c] = '0;
-      if (c < WIN_FIRST_FE_COLUMN) begin
-        back_fe[S2][c] = '0;
+      in_back_ext[S1][c] = '0;
+      if (c < WIN_FIRST_H_COLUMN) begin
+        in_back_ext[S2][c] = '0;
       end
     end
+    in_back_ext[S3][WIN_BYPASS_COLUMN] = soft_front_word[S2][WIN_BYPASS_COLUMN];
   end
 
   // ===========================================================================
   // Soft stages
   // ===========================================================================
+  logic                         decision_valid;
+  bit_block_t [BRD_COLUMNS-1:0] decision;
+
   for (genvar t = 0; t < SOFT_STAGES; t++) begin : g_soft
-    yf_brd_win_soft u_stage (
-        .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
-        .i_beat            (beat),
-        .i_batch           (i_ctrl.stage_event[t][WIN_READ_BEAT+WIN_BATCHES:WIN_READ_BEAT+1]),
-        .i_capture         (i_ctrl.stage_event[t][WIN_SOFT_CAPTURE+WIN_BATCHES-1:WIN_SOFT_CAPTURE]),
-        .i_back_llr        (back_llr[t]),
-        .i_back_extrinsic  (back_fe[t]),
-        .i_front_llr       (front_llr[t]),
-        .i_front_extrinsic (front_be[t]),
-        .i_front_history   (front_history_r[t]),
-        .o_engine_valid    (o_soft_valid[t]),
-        .o_engine_channel  (o_soft_channel[t]),
+    localparam int unsigned STAGE = t + 1;
+    localparam int unsigned LOAD = WIN_LOAD;
+    localparam int unsigned BATCH = WIN_READ_TO_BATCH;
+    localparam int unsigned CAPTURE = WIN_SOFT_CAPTURE;
+    logic                         unused_decision_valid;
+    bit_block_t [BRD_COLUMNS-1:0] unused_decision;
+
+    yf_brd_win_soft #(
+        .DECISIONS(STAGE == 3)
+    ) u_stage (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_beat(beat),
+        .i_flush(i_time.flush),
+        .i_load(i_trip[t][LOAD]),
+        .i_back_llr(in_back_llr[t]),
+        .i_back_extrinsic(in_back_ext[t]),
+        .i_front_llr(in_front_llr[t]),
+        .i_front_extrinsic(in_front_ext[t]),
+        .i_front_history(in_front_history[t]),
+        .i_batch(i_trip[t][BATCH+WIN_BATCHES-1:BATCH]),
+        .o_engine_valid(o_soft_valid[t]),
+        .o_engine_channel(o_soft_channel[t]),
         .o_engine_extrinsic(o_soft_extrinsic[t]),
-        .o_engine_history  (o_soft_history[t]),
-        .i_engine_valid    (i_soft_valid[t]),
+        .o_engine_history(o_soft_history[t]),
+        .i_engine_valid(i_soft_valid[t]),
         .i_engine_extrinsic(i_soft_extrinsic[t]),
-        .o_back_write      (soft_back_word[t]),
-        .o_front_write     (soft_front_word[t])
+        .i_capture(i_trip[t][CAPTURE+WIN_BATCHES-1:CAPTURE]),
+        .i_capture_set     (|(i_trip_set[t][CAPTURE+WIN_BATCHES-1:CAPTURE] &
+                              i_trip[t][CAPTURE+WIN_BATCHES-1:CAPTURE])),
+        .i_write_set(write_set),
+        .o_back_write(soft_back_word[t]),
+        .o_front_write(soft_front_word[t]),
+        .o_sign_write(soft_sign_word[t]),
+        .o_decision_valid(unused_decision_valid),
+        .o_decision(unused_decision)
     );
+
+    // stages 1 and 2 form no decisions
+    if (STAGE == 3) begin : g_decision
+      assign decision_valid = unused_decision_valid;
+      assign decision       = unused_decision;
+    end
   end
 
   // ===========================================================================
-  // Stage 4 conversion
+  // H
   // ===========================================================================
-  hard_block_t [BRD_COLUMNS-1:0] converted;
+  // The entry addresses are taken with the read of the decode and follow it
+  // beat by beat to the write, because the write falls in slot s + 4 or s + 5.
+  localparam int unsigned DECISION_TAP = WIN_SOFT_CAPTURE + WIN_BATCHES - 1;
+  localparam int unsigned ENTRY_W = $clog2(WIN_DECISION_ENTRIES);
 
-  yf_brd_win_convert u_convert (
-      .i_llr      (back_llr[S4]),
-      .i_back_ext (back_be[S4]),
-      .i_front_ext(back_fe[S4]),
-      .o_block    (converted)
-  );
+  typedef logic [BRD_COLUMNS-1:0][ENTRY_W-1:0] entry_row_t;
+
+  bit_block_t [BRD_COLUMNS-1:0][WIN_DECISION_ENTRIES-1:0] decision_r;
+  entry_row_t [ DECISION_TAP:1]                           entry_r;
+  entry_row_t                                             entry_read;
+
+  always_comb begin
+    for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
+      entry_read[c] = ENTRY_W'(i_pos.decision_write[c].addr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat) begin
+      entry_r <= {entry_r[DECISION_TAP-1:1], entry_read};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_time.flush) begin
+      for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
+        decision_r[c] <= '0;
+      end
+    end else if (beat && decision_valid) begin
+      for (int unsigned c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin
+        decision_r[c][entry_r[DECISION_TAP][c]] <= decision[c];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Hard stage inputs
+  // ===========================================================================
+  bit_block_t [BRD_COLUMNS-1:0] stage4_front;
+  bit_block_t [BRD_COLUMNS-1:0] stage5_front;
+  bit_block_t [BRD_COLUMNS-1:0] stage5_back;
+
+  always_comb begin
+    for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
+      stage4_front[c] = front_sel_r[S4][c].history ? '0 : hard_q[c][front_sel_r[S4][c].bank];
+      stage5_front[c] = front_sel_r[S5][c].history ? '0 : hard_q[c][front_sel_r[S5][c].bank];
+      stage5_back[c]  = hard_q[c][back_sel_r[S5].bank];
+    end
+  end
+
+  // stage 4 converts columns 0 to 2 from its captured L, BE and FE
+  llr_block_t [WIN_FIRST_H_COLUMN-1:0] convert_llr;
+  ext_block_t [WIN_FIRST_H_COLUMN-1:0] convert_back;
+  ext_block_t [WIN_FIRST_H_COLUMN-1:0] convert_front;
+
+  always_comb begin
+    for (int unsigned c = 0; c < WIN_FIRST_H_COLUMN; c++) begin
+      convert_llr[c]   = llr_q[c][back_sel_r[S4].bank];
+      convert_back[c]  = back_ext_q[c][back_be_bank_r];
+      convert_front[c] = front_ext_q[c];
+    end
+  end
 
   // ===========================================================================
   // Hard stages
   // ===========================================================================
-  hard_block_t merge_back_r;
-  hard_block_t merge_front_r;
-  logic [WIN_HARD_STAGES-1:0] hard_fail;
+  bit_block_t [WIN_HARD_STAGES-1:0]                      merge_word;
+  logic       [WIN_HARD_STAGES-1:0][WIN_RESULT_SETS-1:0] hard_fail;
 
-  yf_brd_win_hard #(
-      .MERGE_FRONT (1'b1),
-      .MERGE_COLUMN(0)
-  ) u_stage4 (
+  yf_brd_win_stage4 u_stage4 (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_beat        (beat),
-      .i_batch       (i_ctrl.stage_event[S4][WIN_READ_BEAT+WIN_BATCHES:WIN_READ_BEAT+1]),
-      .i_sign_hold   (i_ctrl.stage_event[S4][WIN_SIGN_BEAT]),
-      .i_capture     (i_ctrl.stage_event[S4][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE]),
-      .i_back        (converted),
-      .i_front       (front_hard[S4]),
-      .i_merge       (merge_back_r),
+      .i_flush       (i_time.flush),
+      .i_trip        (i_trip[S4]),
+      .i_trip_set    (i_trip_set[S4]),
+      .i_write_set   (write_set),
+      .i_llr         (convert_llr),
+      .i_back_ext    (convert_back),
+      .i_front_ext   (convert_front),
+      .i_front       (stage4_front),
+      .i_decision    (decision_r),
+      .i_decision_pos(i_pos.decision_read),
+      .i_merge       (merge_word[0]),
       .o_engine_valid(o_hard_valid[0]),
       .o_engine_word (o_hard_word[0]),
       .i_engine_valid(i_hard_valid[0]),
@@ -467,6 +547,7 @@ module yf_brd_win_lane
       .i_engine_mask (i_hard_mask[0]),
       .i_engine_fail (i_hard_fail[0]),
       .o_back_write  (hard_back_word[0]),
+      .o_sign_write  (stage4_sign_word),
       .o_front_write (hard_front_word[0]),
       .o_fail        (hard_fail[0])
   );
@@ -475,92 +556,71 @@ module yf_brd_win_lane
       .MERGE_FRONT (1'b0),
       .MERGE_COLUMN(1)
   ) u_stage5 (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_beat        (beat),
-      .i_batch       (i_ctrl.stage_event[S5][WIN_READ_BEAT+WIN_BATCHES:WIN_READ_BEAT+1]),
-      .i_sign_hold   (i_ctrl.stage_event[S5][WIN_SIGN_BEAT]),
-      .i_capture     (i_ctrl.stage_event[S5][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE]),
-      .i_back        (back_hard[S5]),
-      .i_front       (front_hard[S5]),
-      .i_merge       (merge_front_r),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_beat(beat),
+      .i_flush(i_time.flush),
+      .i_load(i_trip[S5][1]),
+      .i_back(stage5_back),
+      .i_front(stage5_front),
+      .i_batch(i_trip[S5][WIN_READ_TO_BATCH+WIN_BATCHES-1:WIN_READ_TO_BATCH]),
       .o_engine_valid(o_hard_valid[1]),
-      .o_engine_word (o_hard_word[1]),
+      .o_engine_word(o_hard_word[1]),
       .i_engine_valid(i_hard_valid[1]),
-      .i_engine_word (i_hard_word[1]),
-      .i_engine_mask (i_hard_mask[1]),
-      .i_engine_fail (i_hard_fail[1]),
-      .o_back_write  (hard_back_word[1]),
-      .o_front_write (hard_front_word[1]),
-      .o_fail        (hard_fail[1])
+      .i_engine_word(i_hard_word[1]),
+      .i_engine_mask(i_hard_mask[1]),
+      .i_engine_fail(i_hard_fail[1]),
+      .i_capture(i_trip[S5][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE]),
+      .i_capture_set    (|(i_trip_set[S5][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE] &
+                           i_trip[S5][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE])),
+      .i_write_set(write_set),
+      .i_merge(merge_word[1]),
+      .o_back_write(hard_back_word[1]),
+      .o_front_write(hard_front_word[1]),
+      .o_fail(hard_fail[1])
   );
 
-  // merge registers: stage 5 back column 0 and stage 4 front column 1 writes
+  // ===========================================================================
+  // Merge registers
+  // ===========================================================================
+  // Stage 4 front of column 0 takes the stage 5 back word written in beat 3 of
+  // the slot before its own write. Stage 5 back of column 1 takes the stage 4
+  // front word written two to three slots earlier, so it keeps two, one per
+  // parity of the writer's slot.
+  bit_block_t                       merge_back_r;
+  bit_block_t [WIN_RESULT_SETS-1:0] merge_front_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_ctrl.flush) begin
+    if (!i_rst_n || i_time.flush) begin
       merge_back_r  <= '0;
       merge_front_r <= '0;
     end else if (beat) begin
-      if (hard_back_write[1]) begin
+      if (writes(phase, 3, i_pos.hard_back_write5.history)) begin
         merge_back_r <= hard_back_word[1][0];
       end
-      if (i_ctrl.stage_event[S4][WIN_HARD_ROUND_TRIP]) begin
-        merge_front_r <= hard_front_word[0][1];
+      if (writes(phase, 0, i_pos.hard_front_write4[1].history)) begin
+        merge_front_r[write_set] <= hard_front_word[0][1];
       end
     end
   end
 
+  assign merge_word[0] = merge_back_r;
+  assign merge_word[1] = merge_front_r[i_time.parity];
+
+  // ===========================================================================
+  // Egress
+  // ===========================================================================
+  always_comb begin
+    for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
+      o_final[c] = hard_q[c][egress_bank_r];
+      o_sign[c]  = sign_q[c];
+    end
+  end
+
+  assign o_stage5_fail = hard_fail[1][i_trip_set[S5][WIN_HARD_DONE]];
+
   // stage 4 failures change nothing
-  logic unused_stage4_fail;
-  assign unused_stage4_fail = hard_fail[0];
-
-  // ===========================================================================
-  // Flags, final check and counts
-  // ===========================================================================
-  yf_brd_win_final u_final (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_beat       (beat),
-      .i_clear      (i_ctrl.flush),
-      .i_flag_shift (i_ctrl.slot_event[WIN_EGRESS_BEAT]),
-      .i_flag_set   (hard_back_write[1] && hard_fail[1]),
-      .i_check      (i_ctrl.egress_event[1]),
-      .i_sum        (i_ctrl.egress_event[2]),
-      .i_final      (final_q),
-      .o_info       (o_info),
-      .o_flag       (o_flag),
-      .o_check_fail (o_check_fail),
-      .o_check_count(o_check_count),
-      .o_ones       (o_ones),
-      .o_zeros      (o_zeros)
-  );
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-`ifndef SYNTHESIS
-  // writes never reach a history row
-  a_soft_write_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat |-> ((soft_back_write & {i_ctrl.soft_back[S3].history, i_ctrl.soft_back[S2].history,
-                                   i_ctrl.soft_back[S1].history}) == '0))
-  else $error("yf_brd_win_lane: soft write to a history row");
-
-  a_hard_write_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat |-> ((hard_back_write & {i_ctrl.hard_back[1].history, i_ctrl.hard_back[0].history}) == '0))
-  else $error("yf_brd_win_lane: hard write to a history row");
-
-  a_egress_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat && egress_read |-> !i_ctrl.egress.history)
-  else $error("yf_brd_win_lane: egress read of a history row");
-
-  a_flush_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_ctrl.flush
-  ) |-> merge_back_r == '0 && merge_front_r == '0)
-  else $error("yf_brd_win_lane: merge registers left after flush");
-`endif
+  logic unused_outcomes;
+  assign unused_outcomes = ^hard_fail[0];
 
 endmodule

@@ -7,35 +7,38 @@ package yf_brd_win_pkg;
   import yf_pkg::*;
 
   // ===========================================================================
-  // Schedule
+  // Rings and banks
   // ===========================================================================
-  localparam int unsigned WIN_CLASSES = 6;
-  localparam int unsigned WIN_SOFT_ROWS = 66;
+  localparam int unsigned WIN_LLR_ROWS = 62;
+  localparam int unsigned WIN_BACK_ROWS = 18;
+  localparam int unsigned WIN_FRONT_ROWS = 38;
   localparam int unsigned WIN_HARD_ROWS = 42;
-  localparam int unsigned WIN_FINAL_ROWS = 16;
-  localparam int unsigned WIN_READ_BEAT = 0;
-  localparam int unsigned WIN_ARRIVAL_BEAT = 1;
+  localparam int unsigned WIN_SIGN_ROWS = 58;
+  localparam int unsigned WIN_DECISION_DEPTH_BASE = 4;  // H ring of column C is 2C - 4 rows
+
+  localparam int unsigned WIN_PAIR = 2;  // banks of a paired array
+  localparam int unsigned WIN_LLR_DEPTH = WIN_LLR_ROWS / WIN_PAIR;  // 31
+  localparam int unsigned WIN_BACK_DEPTH = (SOFT_STAGES * WIN_BACK_ROWS) / WIN_PAIR;  // 27
+  localparam int unsigned WIN_FRONT_DEPTH = WIN_FRONT_ROWS;  // 38
+  localparam int unsigned WIN_HARD_DEPTH = WIN_HARD_ROWS / WIN_PAIR;  // 21
+  localparam int unsigned WIN_SIGN_DEPTH = WIN_SIGN_ROWS;  // 58
+  localparam int unsigned WIN_ADDR_W = 6;
+
+  // ===========================================================================
+  // Beats of a slot
+  // ===========================================================================
+  localparam int unsigned WIN_SLOT_BEATS = 5;
+  localparam int unsigned WIN_ARRIVAL_BEAT = 3;
+  localparam int unsigned WIN_EGRESS_BEAT = 3;
+  localparam int unsigned WIN_SIGN_LANDING = 1;
+  localparam int unsigned WIN_SOFT_LANDING = 5;
+  localparam int unsigned WIN_HARD_LANDING = 3;
+  localparam int unsigned WIN_EGRESS_SLOTS = 104;
+  localparam int unsigned WIN_READ_TO_BATCH = 2;
+  localparam int unsigned WIN_RESULT_SETS = 2;
   localparam int unsigned WIN_BATCHES = 4;
   localparam int unsigned WIN_SOFT_LATENCY = SOFT_LATENCY;
   localparam int unsigned WIN_HARD_LATENCY = HARD_LATENCY;
-  localparam int unsigned WIN_SOFT_ROUND_TRIP = WIN_READ_BEAT + 1 + WIN_BATCHES + WIN_SOFT_LATENCY;
-  localparam int unsigned WIN_HARD_ROUND_TRIP = WIN_READ_BEAT + 1 + WIN_BATCHES + WIN_HARD_LATENCY;
-  localparam int unsigned WIN_EGRESS_BEAT = WIN_HARD_ROUND_TRIP + 1;
-  localparam int unsigned WIN_SOFT_VISIBLE = 4;
-  localparam int unsigned WIN_HARD_VISIBLE = 2;
-
-  // beats of a slot pipeline, 0 to the soft write
-  localparam int unsigned WIN_TAPS = WIN_SOFT_ROUND_TRIP + 1;
-
-  // first beat of the result captures
-  localparam int unsigned WIN_SOFT_CAPTURE = WIN_READ_BEAT + 1 + WIN_SOFT_LATENCY;
-  localparam int unsigned WIN_HARD_CAPTURE = WIN_READ_BEAT + 1 + WIN_HARD_LATENCY;
-
-  // hard stages keep the read signs from the last batch beat
-  localparam int unsigned WIN_SIGN_BEAT = WIN_READ_BEAT + WIN_BATCHES;
-
-  // egress pipeline in cycles: FIN read beat, checks, sums, output registers
-  localparam int unsigned WIN_EGRESS_STEPS = 4;
 
   // ===========================================================================
   // Stages and rows
@@ -44,11 +47,53 @@ package yf_brd_win_pkg;
   localparam int unsigned WIN_HARD_STAGES = WIN_STAGES - SOFT_STAGES;
   localparam int unsigned WIN_STAGE_LAG = 20;
   localparam int unsigned WIN_ENGINES = 4;
+  localparam int unsigned WIN_FIRST_H_COLUMN = 3;  // stage 4 takes H from here on
+  localparam int unsigned WIN_BYPASS_COLUMN = 3;  // stage 3 back FE from stage 2 results
+  localparam int unsigned WIN_LIVE_ROWS = BRD_SPAN + 1;  // 22 check rows
 
-  // stage 2 back reads no front extrinsic below this column, stage 3 writes none
-  localparam int unsigned WIN_FIRST_FE_COLUMN = 3;
-  localparam int unsigned WIN_EGRESS_LAG = (WIN_STAGES - 1) * WIN_STAGE_LAG + BRD_SPAN;  // 101
-  localparam int unsigned WIN_LIVE_ROWS = BRD_SPAN + 1;  // 22 flags and check rows
+  // read beat of every stage, stage 1 first
+  function automatic int unsigned read_beat(int unsigned stage);
+    case (stage)
+      1: return 0;
+      2: return 1;
+      3: return 2;
+      4: return 0;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned stage_latency(int unsigned stage);
+    return (stage <= SOFT_STAGES) ? WIN_SOFT_LATENCY : WIN_HARD_LATENCY;
+  endfunction
+
+  // beats after the slot start: batch select and result capture
+  function automatic int unsigned batch_beat(int unsigned stage, int unsigned batch);
+    return read_beat(stage) + WIN_READ_TO_BATCH + batch;
+  endfunction
+
+  function automatic int unsigned capture_beat(int unsigned stage, int unsigned batch);
+    return batch_beat(stage, batch) + stage_latency(stage);
+  endfunction
+
+  // trip taps of a decode, from its read (tap 0) to its last soft capture
+  localparam int unsigned WIN_TRIP_W = WIN_READ_TO_BATCH + WIN_BATCHES + WIN_SOFT_LATENCY;  // 20
+  localparam int unsigned WIN_LOAD = 1;
+  localparam int unsigned WIN_SOFT_CAPTURE = WIN_READ_TO_BATCH + WIN_SOFT_LATENCY;  // 16
+  localparam int unsigned WIN_HARD_CAPTURE = WIN_READ_TO_BATCH + WIN_HARD_LATENCY;  // 8
+  localparam int unsigned WIN_HARD_DONE = WIN_HARD_CAPTURE + WIN_BATCHES;  // 12
+
+  // row offsets from the slot
+  function automatic int unsigned back_offset(int unsigned stage);
+    return WIN_STAGE_LAG * (stage - 1);
+  endfunction
+
+  function automatic int unsigned front_offset(int unsigned stage, int unsigned column);
+    return WIN_STAGE_LAG * (stage - 1) + BRD_SPAN - 2 * column;
+  endfunction
+
+  function automatic int unsigned decision_rows(int unsigned column);
+    return 2 * column - WIN_DECISION_DEPTH_BASE;
+  endfunction
 
   // rows of a lane counted as 16-LLR chunks
   localparam int unsigned WIN_CHUNK = BRD_B;
@@ -61,18 +106,11 @@ package yf_brd_win_pkg;
   // Blocks and words
   // ===========================================================================
   localparam int unsigned WIN_BLOCK = BRD_B * BRD_B;  // 256 positions
-  localparam int unsigned WIN_ADDR_W = 4;
-  localparam int unsigned WIN_CHECK_W = BRD_PARITY_W;  // S1, S3 and parity
+  localparam int unsigned WIN_CHECK_W = BRD_PARITY_W;
 
   typedef logic [WIN_BLOCK-1:0][LLR_W-1:0] llr_block_t;
   typedef logic [WIN_BLOCK-1:0][EXT_W-1:0] ext_block_t;
   typedef logic [WIN_BLOCK-1:0] bit_block_t;
-
-  // decision half in the low bits, channel sign half above
-  typedef struct packed {
-    bit_block_t sign;
-    bit_block_t decision;
-  } hard_block_t;
 
   typedef logic [BRD_COMPONENT_W-1:0][LLR_W-1:0] llr_component_t;
   typedef logic [BRD_COMPONENT_W-1:0][EXT_W-1:0] ext_component_t;
@@ -85,43 +123,50 @@ package yf_brd_win_pkg;
   // Ring positions
   // ===========================================================================
   typedef struct packed {
-    logic [WIN_CLASSES-1:0] class_sel;
-    logic [WIN_ADDR_W-1:0]  addr;
-    logic                   history;
+    logic                  bank;
+    logic [WIN_ADDR_W-1:0] addr;
+    logic                  history;
   } ring_pos_t;
 
   typedef ring_pos_t [BRD_COLUMNS-1:0] ring_row_t;
 
-  // row offset of a stage decode and of its front blocks, from the slot
-  function automatic int unsigned back_offset(int unsigned stage);
-    return WIN_STAGE_LAG * (stage - 1);
-  endfunction
+  // H entries of one column, the longest ring
+  localparam int unsigned WIN_DECISION_ENTRIES = 2 * (BRD_COLUMNS - 1) - WIN_DECISION_DEPTH_BASE;
 
-  function automatic int unsigned front_offset(int unsigned stage, int unsigned column);
-    return WIN_STAGE_LAG * (stage - 1) + BRD_SPAN - 2 * column;
-  endfunction
+  // every agent's position in the current slot
+  typedef struct packed {
+    ring_row_t [SOFT_STAGES-1:0]     front_llr;
+    ring_row_t [SOFT_STAGES-1:0]     front_be;
+    ring_pos_t [WIN_STAGES-1:0]      back_llr;
+    ring_pos_t [WIN_STAGES-1:0]      back_fe;
+    ring_pos_t                       back_be;
+    ring_row_t [WIN_HARD_STAGES-1:0] front_hard;
+    ring_pos_t                       back_hard;
+    ring_pos_t                       egress_hard;
+    ring_pos_t                       egress_sign;
+    ring_row_t                       decision_read;
+    ring_row_t                       decision_write;
+    ring_pos_t                       arrival;
+    ring_pos_t [SOFT_STAGES-1:0]     be_write;
+    ring_row_t [SOFT_STAGES-2:0]     fe_write;
+    ring_row_t                       sign_front_write;
+    ring_pos_t                       hard_back_write4;
+    ring_pos_t                       sign_back_write4;
+    ring_row_t                       hard_front_write4;
+    ring_pos_t                       hard_back_write5;
+    ring_row_t                       hard_front_write5;
+  } win_pos_t;
 
   // ===========================================================================
-  // Window control
+  // Slot timing
   // ===========================================================================
   typedef struct packed {
-    logic                                beat;
-    logic                                flush;
-    logic [WIN_CHUNK_INDEX_W-1:0]        fill;
-    logic                                buffer;
-    logic [WIN_ROW_CHUNKS-1:0]           chunk_current;
-    logic [WIN_ROW_CHUNKS-1:0]           chunk_next;
-    logic [WIN_TAPS-1:0]                 slot_event;
-    logic [WIN_STAGES-1:0][WIN_TAPS-1:0] stage_event;
-    logic [WIN_EGRESS_STEPS-1:0]         egress_event;
-    ring_pos_t [WIN_STAGES-1:0]          read_back;
-    ring_row_t [WIN_STAGES-1:0]          read_front;
-    ring_pos_t [SOFT_STAGES-1:0]         soft_back;
-    ring_row_t [SOFT_STAGES-1:0]         soft_front;
-    ring_pos_t [WIN_HARD_STAGES-1:0]     hard_back;
-    ring_row_t [WIN_HARD_STAGES-1:0]     hard_front;
-    ring_pos_t                           egress;
-  } win_ctrl_t;
+    logic                      beat;
+    logic                      flush;
+    logic [WIN_SLOT_BEATS-1:0] phase;
+    logic                      parity;
+    logic [WIN_STAGES-1:0]     active;
+  } win_time_t;
 
   // ===========================================================================
   // Final check columns

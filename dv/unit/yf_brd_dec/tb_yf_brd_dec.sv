@@ -7,8 +7,9 @@ module tb_yf_brd_dec;
 
   import yf_pkg::*;
 
-  // A row leaves in the fifth cycle after the cycle that presents its FIN read beat.
-  localparam int unsigned OUTPUT_CYCLES = 4;
+  // A row leaves in the sixth cycle after the cycle that presents its D and G
+  // read beat, one cycle for the capture of the macro outputs.
+  localparam int unsigned OUTPUT_CYCLES = 5;
   localparam int unsigned DRAIN_CYCLES = 64;
 
   logic                                              clk;
@@ -206,7 +207,7 @@ module tb_yf_brd_dec;
         offset = beat_history[OUTPUT_CYCLES] - read_beat;
         if (beat_offset < 0) begin
           beat_offset = offset;
-          $display("rows leave %0d beats after their FIN read beat (%0d cycles)", beat_offset,
+          $display("rows leave %0d beats after their read beat (%0d cycles)", beat_offset,
                    OUTPUT_CYCLES + 1);
         end
         if (beat_history[OUTPUT_CYCLES] < 0 || offset != beat_offset) begin

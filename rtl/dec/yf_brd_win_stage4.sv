@@ -1,0 +1,124 @@
+// =============================================================================
+// yf_brd_win_stage4.sv : stage 4 conversion, H select and hard stage
+// =============================================================================
+
+module yf_brd_win_stage4
+  import yf_pkg::*;
+  import yf_brd_win_pkg::*;
+(
+    input  logic                                                              i_clk,
+    input  logic                                                              i_rst_n,
+    input  logic                                                              i_beat,
+    input  logic                                                              i_flush,
+    input  logic           [        WIN_TRIP_W-1:0]                           i_trip,
+    input  logic           [        WIN_TRIP_W-1:0]                           i_trip_set,
+    input  logic                                                              i_write_set,
+    input  llr_block_t     [WIN_FIRST_H_COLUMN-1:0]                           i_llr,
+    input  ext_block_t     [WIN_FIRST_H_COLUMN-1:0]                           i_back_ext,
+    input  ext_block_t     [WIN_FIRST_H_COLUMN-1:0]                           i_front_ext,
+    input  bit_block_t     [       BRD_COLUMNS-1:0]                           i_front,
+    input  bit_block_t     [       BRD_COLUMNS-1:0][WIN_DECISION_ENTRIES-1:0] i_decision,
+    input  ring_row_t                                                         i_decision_pos,
+    input  bit_block_t                                                        i_merge,
+    output logic                                                              o_engine_valid,
+    output bit_component_t [       WIN_ENGINES-1:0]                           o_engine_word,
+    input  logic           [       WIN_ENGINES-1:0]                           i_engine_valid,
+    input  bit_component_t [       WIN_ENGINES-1:0]                           i_engine_word,
+    input  bit_component_t [       WIN_ENGINES-1:0]                           i_engine_mask,
+    input  logic           [       WIN_ENGINES-1:0]                           i_engine_fail,
+    output bit_block_t     [       BRD_COLUMNS-1:0]                           o_back_write,
+    output bit_block_t     [       BRD_COLUMNS-1:0]                           o_sign_write,
+    output bit_block_t     [       BRD_COLUMNS-1:0]                           o_front_write,
+    output logic           [   WIN_RESULT_SETS-1:0]                           o_fail
+);
+
+  localparam int unsigned SUM_W = LLR_W + 2;
+
+  // ===========================================================================
+  // Conversion inputs of columns 0 to 2
+  // ===========================================================================
+  llr_block_t [WIN_FIRST_H_COLUMN-1:0] llr_r;
+  ext_block_t [WIN_FIRST_H_COLUMN-1:0] back_ext_r;
+  ext_block_t [WIN_FIRST_H_COLUMN-1:0] front_ext_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat && i_trip[WIN_LOAD]) begin
+      llr_r       <= i_llr;
+      back_ext_r  <= i_back_ext;
+      front_ext_r <= i_front_ext;
+    end
+  end
+
+  // H entries of the decode, loaded with the input registers in the beat
+  // after the read, so that the next decode cannot move them before batch 3
+  logic [BRD_COLUMNS-1:0][WIN_ADDR_W-1:0] decision_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat && i_trip[WIN_LOAD]) begin
+      for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
+        decision_addr_r[c] <= i_decision_pos[c].addr;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Back blocks
+  // ===========================================================================
+  bit_block_t [BRD_COLUMNS-1:0] back;
+
+  always_comb begin
+    back         = '0;
+    o_sign_write = '0;
+    for (int unsigned c = 0; c < WIN_FIRST_H_COLUMN; c++) begin
+      for (int unsigned p = 0; p < WIN_BLOCK; p++) begin
+        logic signed [SUM_W-1:0] total;
+        total = SUM_W'($signed(llr_r[c][p])) + SUM_W'($signed(back_ext_r[c][p])) +
+            SUM_W'($signed(front_ext_r[c][p]));
+        back[c][p] = total[SUM_W-1];
+        o_sign_write[c][p] = llr_r[c][p][LLR_W-1];
+      end
+    end
+    for (int unsigned c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin
+      back[c] = i_decision[c][decision_addr_r[c]];
+    end
+  end
+
+  // ===========================================================================
+  // Hard stage
+  // ===========================================================================
+  yf_brd_win_hard #(
+      .MERGE_FRONT (1'b1),
+      .MERGE_COLUMN(0),
+      .BACK_DIRECT (1'b1)
+  ) u_hard (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_beat(i_beat),
+      .i_flush(i_flush),
+      .i_load(i_trip[WIN_LOAD]),
+      .i_back(back),
+      .i_front(i_front),
+      .i_batch(i_trip[WIN_READ_TO_BATCH+WIN_BATCHES-1:WIN_READ_TO_BATCH]),
+      .o_engine_valid(o_engine_valid),
+      .o_engine_word(o_engine_word),
+      .i_engine_valid(i_engine_valid),
+      .i_engine_word(i_engine_word),
+      .i_engine_mask(i_engine_mask),
+      .i_engine_fail(i_engine_fail),
+      .i_capture(i_trip[WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE]),
+      .i_capture_set    (|(i_trip_set[WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE] &
+                           i_trip[WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE])),
+      .i_write_set(i_write_set),
+      .i_merge(i_merge),
+      .o_back_write(o_back_write),
+      .o_front_write(o_front_write),
+      .o_fail(o_fail)
+  );
+
+  // only the capture taps pick a result set
+  logic unused_trip_set;
+  assign unused_trip_set = ^{
+    i_trip_set[WIN_TRIP_W-1:WIN_HARD_DONE], i_trip_set[WIN_HARD_CAPTURE-1:0]
+  };
+
+endmodule
