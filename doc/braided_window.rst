@@ -580,8 +580,9 @@ Margin                                          45
 ==============================================  =======  ===========
 
 The latency stays fixed because every position in the schedule is fixed in
-beats. The top-level figure of ``make test ONLY=rx_latency`` is to be
-measured again once the window RTL follows this schedule.
+beats. From line in to host out, ``make test ONLY=rx_latency`` measures 457 to
+460 cycles from the first line beat of a host beat, with the line valid in
+every cycle.
 
 11. Storage and checks
 ======================

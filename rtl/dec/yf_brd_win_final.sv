@@ -69,18 +69,28 @@ module yf_brd_win_final
 
   assign egress_row = i_egress_slot - FLAG_INDEX_W'(EGRESS_LAG);
 
+  // The egress clear and a stage 5 set can meet in one cycle, so both are
+  // applied together.
+  logic [FLAG_ROWS-1:0] flag_clear_mask;
+  logic [FLAG_ROWS-1:0] flag_add_mask;
+
+  always_comb begin
+    flag_clear_mask = '0;
+    if (i_load) begin
+      flag_clear_mask[egress_row] = 1'b1;
+    end
+    flag_add_mask = (i_beat && i_flag_set) ? flag_set_mask : '0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       flag_r     <= '0;
       flag_row_r <= 1'b0;
     end else begin
       if (i_load) begin
-        flag_row_r         <= flag_r[egress_row];
-        flag_r[egress_row] <= 1'b0;
+        flag_row_r <= flag_r[egress_row];
       end
-      if (i_beat && i_flag_set) begin
-        flag_r <= flag_r | flag_set_mask;
-      end
+      flag_r <= (flag_r & ~flag_clear_mask) | flag_add_mask;
     end
   end
 
