@@ -20,9 +20,23 @@ issues in ``dv/tests/*.list`` carry the same reason there.
 
    * - Item
      - Reason
-   * - Staircase mode
-     - Not built. ``CTRL.MODE`` is stored, and a change flushes the receive
-       direction, but both directions always run the braided code.
+   * - Staircase receive direction
+     - Not in the top level. The staircase frame search and codeword stream
+       of ``yf_rxfrm`` (``STAIRCASE`` off in ``yf_top``), ``yf_ham_sd`` and
+       ``yf_bch_hd_stc`` are built and pass their unit tests, and the
+       staircase window is specified with a checked schedule, but the window,
+       the staircase egress and the top-level wiring have no RTL. In mode 1
+       the receive direction still searches braided frames, and the
+       staircase counts of interface section 7.6 do not exist.
+   * - Staircase flags near the threshold
+     - In the block-level model a rejected column component flags every row
+       of the previous block, so near the threshold most rows are flagged
+       while few bits are wrong (22,047 of 37,888 rows at 13.9 dB with 50
+       wrong bits of 18.1 M, ``make ber-stc BER_ARGS=--quick``). The full
+       curve of ``doc/staircase_decoder.rst`` section 6 was measured before
+       this rule and the rejection of known-zero corrections, and then left
+       rows in error without a flag below 13.85 dB, because the errors and
+       corrections of a component can add up to another codeword.
    * - Error injector in staircase mode
      - ``inject_stc`` compares a staircase line with inversions at 1e-3
        with the model bit for bit, but the staircase receive direction is
@@ -36,18 +50,16 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        errors of the same rate. ``inject`` checks the count against a
        Poisson bound of four standard deviations, which is wider than the
        spread of such gaps.
-   * - ``alarm_sf`` host beat check
-     - Known to fail. The line stops for 3000 cycles at line beat 3500, and
-       in the 21 cycles after its last beat the design delivers 6 host
-       beats that the window model does not predict, so the in-order host
-       beat check of the recovery mode fails from there on. The 6 beats
-       carry the transmitted data without error. Every alarm poll and
-       interrupt cause of the test matches the model. The model has
-       predicted fewer beats at a line stop since it follows the banked
-       window schedule (egress in beat 3 of slot R + 104), and
-       ``rx_recovery_valid`` and ``rx_counters`` fail in the same way on
-       this tree. Whether the design or the model departs from interface
-       section 9.6 has not been settled.
+   * - ``rx_mode_switch`` after the window moved onto macros
+     - Known to fail. At each of its two mode changes the design drops 3 or
+       4 complete host beats whose last row was read out of the window with
+       the line beat 11 cycles before the change, which interface section
+       9.4 requires to be delivered. The hand-over from the window to the
+       egress now passes a capture register and the final check, so a row
+       read that close to the change is still inside the decoder when the
+       flush arrives. Every other receive test passes against the model.
+       Either the hand-over must be kept through a mode-change flush, or
+       the specification must give the longer drop window.
    * - Alarm decisions near an interval end
      - The model places a receive event within 100 cycles after and 16
        cycles before the cycle of the line beat that decides it, so an
@@ -66,37 +78,45 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        extrinsic of it is written. A scratch run with larger lags, with the
        earlier lane assignment, lowered the BER at 13.5 dB by about 13
        percent. Not adopted.
-   * - Transmit direction at a mode change
-     - Specified (interface section 6.2, ``CTRL.MODE`` is taken at a start of
-       the transmit direction) but not tested.
    * - Timing closure
-     - Synthesis meets 1739 ps by its layout estimate and by the static
-       timing of the netlist, but its own timing before buffer repair shows
-       negative slack on high-fanout nets in ``yf_ingress``, ``yf_siso``,
-       ``yf_rxfrm`` and ``yf_egress``. Only layout can settle it. The host
-       valid of ``yf_ingress`` selects 2048 key bits and is the worst such
-       net. Input ports with a minimum delay of 0 show hold violations of
-       up to 9 ps before layout.
-   * - Stage 4 input path
-     - ``yf_bch_hd_word`` registers its input word ahead of the syndrome
-       trees, so the cycle from the bank outputs holds the class select, the
-       conversion sum and the batch select. A wrapper with one of the four
-       engines meets 1739 ps by 34 ps in the synthesis estimate, and about
-       1,000 ps of the path is the buffer tree of the class select
-       (``syn/README.rst`` section 6). In the lane this select carries four
-       times the load. The window has not been synthesized as a whole, so
-       only layout can settle the path.
-   * - Verilator build of the decoder
-     - A Verilator build of ``yf_brd_dec`` did not finish within 30 minutes
-       and 4.4 GB, so the decoder and top-level receive tests run only in
-       the simulator, and coverage of the decoder cannot be collected yet.
+     - By the netlist timing of synthesis (``syn/README.rst``), the output
+       FIFO misses 1739 ps by 789 ps in ``yf_egress`` and by 1,771 ps in the
+       top run, because the nets to the address and enable pins of its 17
+       macros are left unbuffered. The layout estimate passes by 30 ps, and
+       two attempts with copied address and enable registers made it worse.
+       The window lane was synthesized with its earlier banking only
+       (-6,299 ps), and the banking on ``fakeram7_64x256`` has not been
+       synthesized, so its timing is not known. The soft and hard engines,
+       the framer and the transmit units meet the clock by the estimate and
+       by the netlist timing. Input ports with a minimum delay of 0 show hold
+       violations of up to 18 ps before layout.
+   * - Window registers
+     - The braided window keeps about 290 kbit of pipeline registers per
+       lane outside its macros (``doc/braided_window.rst`` section 5.2),
+       twice the earlier banking. H is built with 10 entries for every
+       column rather than ``2C - 4``, so up to about 5,000 of its flops are
+       never written. The window lane file is 625 lines, at the house limit.
+   * - Window macro fill
+     - The braided window uses 448 macros against the cap of 640, and 80
+       percent of their beats, but only 49 percent of their words hold live
+       data (``make schedule``), short of most of them. The soft arrays are
+       set by bandwidth, since a soft word is read about every 9 slots and
+       lives about 60. Storing what a stage reads, which would cut the
+       reads, widened the fields and needed more macros.
+   * - Verilator build
+     - ``make test SIM=verilator`` builds the top-level testbench with the
+       engines as hierarchical blocks in 445 s and 1.8 GB with two jobs, and
+       923 s with four jobs on a loaded machine, just over the 15 minutes
+       aimed at. Every receive test passed in Verilator on the earlier
+       window. ``count_ones`` of ``yf_rxfrm_corr`` is inlined 4,096 times,
+       which gives 66 MB of C++. Coverage has not been collected.
    * - Engine enable fanout
      - The pipeline of each soft engine runs on a clock gated by its enable
-       through ``yf_clk_gate``, so the enable no longer reaches about 28,000
-       register enables (``syn/README.rst`` section 6). Synthesis times the
-       enable into the gate's latch against the falling edge. The gated
-       clocks have not yet been through layout, and the Verilator build of
-       the decoder has not been tried with them.
+       through ``yf_clk_gate``, which synthesis maps to the library's
+       integrated clock gate, so the enable no longer reaches about 28,000
+       register enables. The gated clocks have not been through layout.
+       The elaboration check warns that the enable register clocks the
+       engines, because it takes the clock gate as a black box.
    * - Soft engine tie rule
      - A change to the tie rule among equal best candidates never changes an
        output, so only an assertion checks it. Two planted faults in the
@@ -113,17 +133,26 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        with clear, so that beat reaches the counters in the cycle of the
        snapshot. A row pair that reaches the registers after a flush is
        shown only by a testbench count of row counts in the 128 cycles
-       after a flush. The test fails on this tree, because the model
-       predicts one row pair fewer than the design at each line stop (see
-       the ``alarm_sf`` row), and with the original stimulus it fails in the
-       same way. The expected drops and failed beats follow the host beats
-       that were received, because the model has no timing of the output
-       FIFO.
+       after a flush. The expected drops and failed beats follow the host
+       beats that were received, because the model has no timing of the
+       output FIFO.
    * - Fixed-point loss
      - Measured in full on the idealised schedule (``make ber``) and in
        quick mode on the exact window schedule
        (``make ber-window BER_ARGS=--quick``). The full exact-schedule study
        has not been run.
+   * - Staircase decoder units outside the top level
+     - ``yf_bch_hd_stc`` and ``yf_ham_sd`` are not in ``rtl/yf_top.f``,
+       because the top does not instantiate them yet. ``make lint`` checks
+       each alone, ``make elab`` and ``make synth`` do not take them, and
+       their synthesis figures come from ``make synth-one`` runs given in
+       ``doc/staircase_decoder.rst``. ``yf_ham_sd`` takes about 31,500 um2
+       of logic, and its area has not been reduced.
+   * - Proof properties in the RTL
+     - The ring distance properties of the window proof are stated in the
+       proof harness only. The window RTL keeps its ring and timing
+       assertions, but the distance properties are not repeated as
+       concurrent assertions that the simulator runs.
    * - Coverage
      - Not collected yet. The testbenches build in Verilator for it.
    * - Layout and equivalence
