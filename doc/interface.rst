@@ -801,7 +801,8 @@ tried.
 
 While unlocked, the first match (the lowest stream position when several
 are found together) becomes a candidate, and the candidate is checked again one frame
-later, at ``q + 1190*1024``. The receiver locks when the candidate has
+later, at ``q + 1190*1024`` in braided mode and ``q + 2268*1024`` in staircase
+mode. The receiver locks when the candidate has
 matched ``ALIGN.LOCK_COUNT`` times in a row. A miss drops the candidate, and
 the lowest other match found in the same beat, if any, becomes the new
 candidate. While locked, the FAW is checked at every expected frame
