@@ -106,10 +106,8 @@ module yf_bch_hd_t3 #(
     roots_table_t         roots;
     logic         [  1:0] found    [FIELD];
     logic         [M-1:0] constant;
-    for (int unsigned c = 0; c < FIELD; c++) begin
-      roots[c] = '0;
-      found[c] = '0;
-    end
+    roots = roots_table_t'(0);
+    found = '{default: '0};
     for (int unsigned z = 0; z < FIELD; z++) begin
       constant = M'(gf_mul(gf_mul(gf_t'(z), gf_t'(z), M, gf_poly_t'(POLY)), gf_t'(z), M,
                            gf_poly_t'(POLY)) ^ gf_t'(z));
