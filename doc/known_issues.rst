@@ -159,26 +159,27 @@ issues in ``dv/tests/*.list`` carry the same reason there.
      - ``make pnr`` does not exist yet. No layout or equivalence check has
        been run.
    * - Mutants
-     - 36 live rows for ten units, 19 of them control and 17 datapath as the
-       drawing script labels them (``m040``, a handshake term, is labelled
-       datapath). ``m011`` and ``m021`` left the table because lint refuses
-       the index past the array that they create, and ``m012`` and ``m024``
-       because their lines were rewritten. In ``make mutants`` 29 rows are
-       killed and six (``m008``, ``m013``, ``m027``, ``m028``, ``m033``,
-       ``m037``) survive their tests and are proved equivalent by the Yosys
-       equivalence flow on the mutated module, because the loop pass that
-       each adds only writes past the end of an array. ``m022`` is waived as
-       equivalent, because its register is always loaded before it is read.
-       ``m048`` to ``m053`` (alarms and error injector) were drawn after
-       these runs and have not been run. ``m019`` and ``m020`` point at
-       ``yf_regs_irq.sv`` and ``yf_regs_count.sv``, where their lines moved
-       when ``yf_regs`` was split, and ``m018`` at the new line number.
+     - 52 live rows. In the last full ``make mutants`` 43 rows were killed
+       and 5 proved equivalent by the Yosys equivalence flow on the mutated
+       module, because the loop pass that each adds only writes past the end
+       of an array. After that run ``m053`` and ``m061`` were proved
+       equivalent in the same way, ``m030`` and ``m042`` left the table
+       because their lines were rewritten (the RAM wrapper has no write mask
+       now, and the root tables of ``yf_bch_hd_t3`` are cleared whole), and
+       ``m060`` was waived. Two rows are waived: ``m022``, whose register is
+       always loaded before it is read, and ``m060``, whose extra generate
+       pass assigns past the end of two vectors, which the equivalence flow
+       cannot read. ``m027`` and ``m028`` left with the window control that
+       held their lines.
    * - CI run time
-     - ``make check`` took 1517 s on a clean clone on the 8-core machine
-       (lint 488 s, test 850 s, elab 88 s, formal 166 s and schedule 228 s
-       side by side, then mutants 666 s). The ten minutes aimed at for lint,
-       test and elab are not met, because the top-level receive tests take
-       two to five minutes each and Verilator lint of the full design about
-       eight. ``inject`` (91 s), ``inject_stc`` (184 s), ``alarm_sd``
-       (470 s) and ``alarm_sf`` (206 s), each timed with another run beside
-       it, were added after that run and lengthen ``make test``.
+     - ``make check`` took 2383 s on a clean clone on the 8-core machine
+       (lint 605 s, test 1196 s, elab 75 s, formal 190 s and schedule 555 s
+       side by side, then mutants 1187 s), over the 30 minutes that it must
+       stay within. The mutants ran beside other runs of the machine, so
+       their figure is high. The tests took 8,032 CPU seconds, so on two
+       cores the tests alone take over an hour, and ``make check`` is
+       expected to pass 100 minutes there. It has not been measured with two
+       cores. The longest tests (``rx_throughput``, ``alarm_sd``,
+       ``rx_mode_switch``, ``reset_domains``, ``rx_counters``) take 6 to 9
+       minutes each, and both window schedule checks take over 9 minutes
+       beside the tests.
