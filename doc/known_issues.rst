@@ -178,7 +178,7 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        stay within. The mutants ran beside other runs of the machine, so
        their figure is high. The tests took 8,032 CPU seconds, so on two
        cores the tests alone take over an hour, and ``make check`` is
-       expected to pass 100 minutes there. It has not been measured with two
+       expected to take more than the 100 minutes allowed there. It has not been measured with two
        cores. The longest tests (``rx_throughput``, ``alarm_sd``,
        ``rx_mode_switch``, ``reset_domains``, ``rx_counters``) take 6 to 9
        minutes each, and both window schedule checks take over 9 minutes
