@@ -238,31 +238,6 @@ module tb_top;
   endtask
 
   // ===========================================================================
-  // tx_backpressure: continuous host, buffer full, no beat lost
-  // ===========================================================================
-  task automatic test_tx_backpressure();
-    int unsigned low_ready = 0;
-    int unsigned offered_low = 0;
-    longint      underruns;
-
-    u_host.gap_percent = 0;
-    u_host.enable = 1'b1;
-    tx_start(CTRL_TX_RUN);
-
-    while (u_line.last_segment != segment || u_line.segment_beats < BRD_FRAME_BEATS + 200) begin
-      @(posedge clk);
-      if (tx_tvalid && !tx_tready) offered_low++;
-      if (!tx_tready) low_ready++;
-    end
-    $display("ready low in %0d cycles, %0d of them with valid high, %0d beats accepted", low_ready,
-             offered_low, u_host.accepted);
-    check(offered_low > 0, "o_tx_tready never went low under a continuous host");
-    check(u_host.accepted > BRD_FRAME_HOST_BEATS, "too few host beats accepted in one frame");
-    read_underruns(1'b0, underruns);
-    log_underruns(0, 0, underruns);
-  endtask
-
-  // ===========================================================================
   // tx_underrun: host pause in mid traffic
   // ===========================================================================
   task automatic test_tx_underrun();
@@ -1101,18 +1076,19 @@ module tb_top;
   endtask
 
   // ===========================================================================
-  // stc_backpressure: continuous host in staircase mode
+  // tx_backpressure, stc_backpressure: continuous host, buffer full, no beat lost
   // ===========================================================================
-  task automatic test_stc_backpressure();
+  task automatic test_backpressure(input logic [31:0] ctrl_value, input logic [31:0] status,
+                                   input int unsigned frame_beats, input int unsigned host_beats);
     int unsigned low_ready = 0;
     int unsigned offered_low = 0;
     longint      underruns;
 
     u_host.gap_percent = 0;
     u_host.enable = 1'b1;
-    tx_start(CTRL_STC_RUN);
+    tx_start(ctrl_value);
 
-    while (u_line.last_segment != segment || u_line.segment_beats < STC_FRAME_BEATS + 200) begin
+    while (u_line.last_segment != segment || u_line.segment_beats < frame_beats + 200) begin
       @(posedge clk);
       if (tx_tvalid && !tx_tready) offered_low++;
       if (!tx_tready) low_ready++;
@@ -1120,8 +1096,8 @@ module tb_top;
     $display("ready low in %0d cycles, %0d of them with valid high, %0d beats accepted", low_ready,
              offered_low, u_host.accepted);
     check(offered_low > 0, "o_tx_tready never went low under a continuous host");
-    check(u_host.accepted > STC_FRAME_HOST_BEATS, "too few host beats accepted in one frame");
-    expect_line_status("under backpressure", STATUS_STC_LINE);
+    check(u_host.accepted > host_beats, "too few host beats accepted in one frame");
+    expect_line_status("under backpressure", status);
     read_underruns(1'b0, underruns);
     log_underruns(0, 0, underruns);
   endtask
@@ -1604,7 +1580,8 @@ module tb_top;
 
     case (test)
       "tx_frames", "random_init": test_tx_frames();
-      "tx_backpressure": test_tx_backpressure();
+      "tx_backpressure":
+      test_backpressure(CTRL_TX_RUN, STATUS_BRD_LINE, BRD_FRAME_BEATS, BRD_FRAME_HOST_BEATS);
       "tx_underrun": test_tx_underrun();
       "reset_rst_n": test_reset_rst_n();
       "reset_tx_soft": test_reset_tx_soft();
@@ -1618,7 +1595,8 @@ module tb_top;
       "alarm_sd": test_alarm_sd();
       "alarm_sf": test_alarm_sf();
       "stc_frames", "stc_random_init": test_stc_frames();
-      "stc_backpressure": test_stc_backpressure();
+      "stc_backpressure":
+      test_backpressure(CTRL_STC_RUN, STATUS_STC_LINE, STC_FRAME_BEATS, STC_FRAME_HOST_BEATS);
       "stc_underrun": test_stc_underrun();
       "stc_reset_rst_n": test_stc_reset_rst_n();
       "stc_reset_soft": test_stc_reset_soft();
