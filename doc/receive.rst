@@ -179,3 +179,73 @@ in the cycle in which ``o_beat`` would carry that beat in braided mode,
 gearbox adds one register stage beside the lane split, so both modes have
 the same latency. Beat 0 of every frame restarts the gearbox, so the first
 codewords after a lock, a loss or a flush need no state of the old lock.
+
+6. Staircase decoder to egress
+==============================
+
+6.1 Decoder ports
+-----------------
+
+``yf_stc_dec`` holds ``yf_ham_sd`` and the staircase window ``yf_stc_win``.
+Its inputs are the codeword outputs of ``yf_rxfrm`` (section 5.1) and the
+framer's ``o_flush``. It has the ports given in the following table.
+
+==========================  ===================================  ==================================================
+Port                        Type                                 Meaning
+==========================  ===================================  ==================================================
+``i_words_valid``           ``HAM_WORDS`` bits                   from ``o_words_valid``
+``i_words_index``           ``HAM_WORD_INDEX_W`` bits            from ``o_words_index``
+``i_words_llr``             ``HAM_WORDS x HAM_N x LLR_W`` bits   from ``o_words_llr``
+``i_flush``                 logic                                from ``o_flush``
+``o_tile_valid``            logic                                a tile row of 16 block rows leaves the window
+``o_tile_first``            logic                                with ``o_tile_valid``, tile row 0 of the first
+                                                                 block of a frame
+``o_tile_info``             ``stc_tile_info_t``                  information bits of the tile row
+``o_tile_row_fail``         ``STC_TILE`` bits                    flag of each of the 16 block rows
+``o_tile_block_fail``       logic                                every row of the block is flagged
+``o_tile_ones``             ``STC_TILE_COUNT_W`` bits            corrected ones counted with the tile row
+``o_tile_zeros``            ``STC_TILE_COUNT_W`` bits            corrected zeros counted with the tile row
+``o_tile_uncorrectable``    ``STC_TILE_FAIL_W`` bits             row components failing the final check
+==========================  ===================================  ==================================================
+
+A frame beat of the locked grid is a cycle with any bit of
+``i_words_valid`` set, and beat 0 of a frame is the one whose
+``i_words_index`` is 0. The window counts every time in these beats.
+
+6.2 Tile rows
+-------------
+
+The window hands over tile row ``t`` (0 to 31) of block ``j`` once, after
+the final decisions of its 16 block rows ``16t`` to ``16t+15`` are known
+(staircase window specification, sections 4.3 and 9). ``o_tile_valid`` is
+high at most once per frame beat and a fixed number of cycles after the
+egress read of the window, so the hand-over of every tile row sits at a
+fixed frame beat. Tile rows leave in block order and, within a block, in
+tile row order. ``o_tile_first`` marks tile row 0 of a block that is the
+first of its frame, which the first tile row after a lock always is.
+
+``o_tile_info[478*i + c]`` is the final decision of ``B(j)[16t + i][c]``
+for ``c`` from 0 to 477, which is scrambled information bit
+``244736*(j mod 8) + 478*(16t + i) + c`` of its frame (interface
+specification, section 5.3). A block holds 239 host beats, so every block
+starts a host beat, and a tile row completes 7 or 8 host beats.
+
+``o_tile_row_fail[i]`` flags block row ``16t + i`` and ``o_tile_block_fail``
+flags every row of block ``j``, as given in the table of interface section
+9.5. The counts follow interface section 7.6. They cover the 16 x 510
+staircase bits of the tile row, and with tile row 31 of a block also the
+parity and pad bits of the inner codewords that belong to the block.
+
+6.3 Egress in staircase mode
+----------------------------
+
+Host beat ``b`` (0 to 1911) of a staircase frame is scrambled information
+bits ``1024*b`` to ``1024*b + 1023``, xored with the scrambler sequence of
+interface section 3.4. It is complete when the tile row holding its last bit
+has been handed over, and it is flagged when a row holding any of its bits
+is flagged. ``yf_egress`` keeps up to three tile rows and sends at most one
+host beat per cycle into the output FIFO, so no handshake with the window is
+needed. After ``i_flush`` every complete host beat still leaves with its
+flag, the host beat being assembled is discarded, and the egress waits for
+the next ``o_tile_first``. A stop of the receive direction discards the
+tile rows as well.

@@ -137,6 +137,16 @@ package yf_pkg;
   localparam int unsigned HAM_PARITY_W = HAM_N - HAM_K;  // 9
   localparam int unsigned HAM_WORDS    = 8;              // inner codewords per cycle
 
+  // staircase window to egress, one tile row of 16 block rows a read
+  localparam int unsigned STC_TILE          = 16;
+  localparam int unsigned STC_TILE_ROWS     = STC_ROWS / STC_TILE;    // 32 a block
+  localparam int unsigned STC_TILE_INFO_W   = STC_TILE * STC_INFO_W;  // 7648
+  localparam int unsigned STC_TILE_COUNT_W  = 16;  // corrected bits of a tile row
+  localparam int unsigned STC_TILE_FAIL_W   = 5;   // failing row components, 0 to 16
+  localparam int unsigned HAM_WORD_INDEX_W  = 15;  // inner codeword of a frame
+
+  typedef logic [STC_TILE_INFO_W-1:0] stc_tile_info_t;
+
   // ===========================================================================
   // Staircase frame
   // ===========================================================================
