@@ -1,33 +1,38 @@
 // =============================================================================
-// yf_egress.sv : receive egress, row pairs to host beats
+// yf_egress.sv : receive egress, row pairs and tile rows to host beats
 // =============================================================================
 
 module yf_egress
   import yf_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  logic          i_run,
-    input  logic          i_flush,
-    input  logic          i_row_valid,
-    input  logic          i_row_first,
-    input  brd_row_info_t i_row_info,
-    input  logic          i_row_fail,
-    output logic          o_rx_tvalid,
-    input  logic          i_rx_tready,
-    output beat_t         o_rx_tdata,
-    output logic          o_rx_tuser,
-    output logic          o_drop_event,
-    output logic          o_failed_beat_event
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_run,
+    input  logic                i_flush,
+    input  logic                i_row_valid,
+    input  logic                i_row_first,
+    input  brd_row_info_t       i_row_info,
+    input  logic                i_row_fail,
+    input  logic                i_tile_valid,
+    input  logic                i_tile_first,
+    input  stc_tile_info_t      i_tile_info,
+    input  logic [STC_TILE-1:0] i_tile_row_fail,
+    input  logic                i_tile_block_fail,
+    output logic                o_rx_tvalid,
+    input  logic                i_rx_tready,
+    output beat_t               o_rx_tdata,
+    output logic                o_rx_tuser,
+    output logic                o_drop_event,
+    output logic                o_failed_beat_event
 );
 
   // ===========================================================================
-  // Gearbox
+  // Braided gearbox
   // ===========================================================================
-  logic  beat_valid;
-  logic  beat_first;
-  beat_t beat_data;
-  logic  beat_fail;
+  logic  brd_valid;
+  logic  brd_first;
+  beat_t brd_data;
+  logic  brd_fail;
 
   yf_egress_gearbox u_gearbox (
       .i_clk       (i_clk),
@@ -38,11 +43,53 @@ module yf_egress
       .i_row_first (i_row_first),
       .i_row_info  (i_row_info),
       .i_row_fail  (i_row_fail),
-      .o_beat_valid(beat_valid),
-      .o_beat_first(beat_first),
-      .o_beat_data (beat_data),
-      .o_beat_fail (beat_fail)
+      .o_beat_valid(brd_valid),
+      .o_beat_first(brd_first),
+      .o_beat_data (brd_data),
+      .o_beat_fail (brd_fail)
   );
+
+  // ===========================================================================
+  // Staircase gearbox
+  // ===========================================================================
+  logic  stc_valid;
+  logic  stc_first;
+  beat_t stc_data;
+  logic  stc_fail;
+
+  yf_egress_stc u_stc (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_run            (i_run),
+      .i_flush          (i_flush),
+      .i_tile_valid     (i_tile_valid),
+      .i_tile_first     (i_tile_first),
+      .i_tile_info      (i_tile_info),
+      .i_tile_row_fail  (i_tile_row_fail),
+      .i_tile_block_fail(i_tile_block_fail),
+      .o_beat_valid     (stc_valid),
+      .o_beat_first     (stc_first),
+      .o_beat_data      (stc_data),
+      .o_beat_fail      (stc_fail)
+  );
+
+  // ===========================================================================
+  // Mode select
+  // ===========================================================================
+  // Each decoder hands over only in its own mode, but the row pairs or tile
+  // rows read before a mode change still arrive after it. The path that
+  // offers a host beat is therefore taken, not the path of CTRL.MODE. The
+  // other decoder needs at least a frame to hand over its first row, so the
+  // two never offer in one cycle.
+  logic  beat_valid;
+  logic  beat_first;
+  beat_t beat_data;
+  logic  beat_fail;
+
+  assign beat_valid = brd_valid || stc_valid;
+  assign beat_first = brd_valid ? brd_first : stc_first;
+  assign beat_data  = brd_valid ? brd_data : stc_data;
+  assign beat_fail  = brd_valid ? brd_fail : stc_fail;
 
   // ===========================================================================
   // Descrambler
@@ -93,6 +140,10 @@ module yf_egress
       {o_rx_tvalid, o_drop_event, o_failed_beat_event}
   ))
   else $error("yf_egress: unknown valid or event");
+
+  a_one_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(brd_valid && stc_valid))
+  else $error("yf_egress: braided and staircase host beats in one cycle");
 
   a_tuser_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_tvalid |-> !$isunknown(o_rx_tuser))
