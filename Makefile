@@ -57,15 +57,18 @@ export YF_VERILATOR_JOBS                := $(VERILATOR_JOBS)
 # the mutants follow the tests because both use every core. Each target
 # writes its own log under build/check/, which is printed whole once all
 # have ended, so that their output never interleaves. The mutants are not
-# run when the tests fail, and that counts as a failure of the mutants.
+# run when the tests fail, and that counts as a failure of the mutants. They
+# take the first seeds as passed on the unchanged copy, because make test has
+# just passed them, unless ONLY selected some tests.
 # The tests leave 6 GB free while they start runs, because Verilator lint
 # grows to about 5 GB beside them.
-CHECK_BESIDE    := lint elab formal schedule
-CHECK_CHAIN     := test mutants
-CHECK_ORDER     := lint test elab mutants formal schedule
-CHECK_DIR       := $(BUILD)/check
-CHECK_TEST_ARGS ?= --memory-headroom-gb 6
-DRY_RUN         := $(findstring n,$(firstword -$(MAKEFLAGS)))
+CHECK_BESIDE      := lint elab formal schedule
+CHECK_CHAIN       := test mutants
+CHECK_ORDER       := lint test elab mutants formal schedule
+CHECK_DIR         := $(BUILD)/check
+CHECK_TEST_ARGS   ?= --memory-headroom-gb 6
+CHECK_MUTANT_ARGS ?= $(if $(ONLY),,--tested)
+DRY_RUN           := $(findstring n,$(firstword -$(MAKEFLAGS)))
 
 # A dry run (make -n check) lists the commands of each target in turn.
 ifneq ($(DRY_RUN),)
@@ -79,7 +82,8 @@ check:
 	run_target() { \
 	  local target=$$1 start=$$SECONDS result=PASS; \
 	  $(MAKE) --no-print-directory $$target TEST_ARGS="$(TEST_ARGS) $(CHECK_TEST_ARGS)" \
-	    > $(CHECK_DIR)/$$target.log 2>&1 || result=FAIL; \
+	    MUTANT_ARGS="$(MUTANT_ARGS) $(CHECK_MUTANT_ARGS)" > $(CHECK_DIR)/$$target.log 2>&1 \
+	    || result=FAIL; \
 	  echo "$$result $$((SECONDS - start))" > $(CHECK_DIR)/$$target.status; \
 	  echo "check: $$target $$result after $$((SECONDS - start)) s"; \
 	}; \
@@ -113,28 +117,37 @@ endif
 # =============================================================================
 # Lint
 # =============================================================================
+# The Verilator and slang runs of the top and of each unit run side by side,
+# each into its own log, and the logs are printed in turn once all have ended.
 lint:
 	@for tool in verilator slang; do \
 	  command -v $$tool > /dev/null || { echo "lint: $$tool not found"; exit 1; }; done
 	@for file in $(FILELIST) $(WAIVERS); do \
 	  test -f $$file || { echo "lint: missing $$file"; exit 1; }; done
-	@mkdir -p $(BUILD)/lint
-	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F $(FILELIST) \
-	  2>&1 | tee $(BUILD)/lint/verilator.log
-	slang --top $(TOP) -Werror -F $(FILELIST) 2>&1 | tee $(BUILD)/lint/slang.log
-	@for unit in $(LINT_UNITS); do \
-	  top=$${unit%%:*}; list=$${unit#*:}; echo "lint: $$top"; \
-	  verilator --lint-only -Wall --top-module $$top $(WAIVERS) -F rtl/pkg/yf_pkg.f -F $$list \
-	    2>&1 | tee $(BUILD)/lint/$$top.verilator.log; \
-	  slang --top $$top -Werror -F rtl/pkg/yf_pkg.f -F $$list 2>&1 | tee $(BUILD)/lint/$$top.slang.log; \
-	done
+	@mkdir -p $(BUILD)/lint; rm -f $(BUILD)/lint/*.log; pids=(); names=(); \
+	start() { local name=$$1; shift; echo "lint: $$*"; \
+	  "$$@" > $(BUILD)/lint/$$name.log 2>&1 & pids+=($$!); names+=($$name); }; \
+	start verilator verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F $(FILELIST); \
+	start slang slang --top $(TOP) -Werror -F $(FILELIST); \
+	for unit in $(LINT_UNITS); do \
+	  top=$${unit%%:*}; list=$${unit#*:}; \
+	  start $$top.verilator verilator --lint-only -Wall --top-module $$top $(WAIVERS) \
+	    -F rtl/pkg/yf_pkg.f -F $$list; \
+	  start $$top.slang slang --top $$top -Werror -F rtl/pkg/yf_pkg.f -F $$list; \
+	done; \
+	failed=0; \
+	for index in "$${!pids[@]}"; do \
+	  result=PASS; wait $${pids[$$index]} || { result=FAIL; failed=$$((failed + 1)); }; \
+	  echo "==== $${names[$$index]} $$result"; cat $(BUILD)/lint/$${names[$$index]}.log; \
+	done; \
+	(( failed == 0 )) || { echo "lint: $$failed of $${#pids[@]} runs failed"; exit 1; }
 	@echo "lint: $(TOP) $(foreach unit,$(LINT_UNITS),$(firstword $(subst :, ,$(unit)))) clean"
 
 # =============================================================================
 # Simulation tests
 # =============================================================================
-# make test runs the first seed of every test, and make regress runs every
-# seed (dv/tests/README.rst).
+# make test runs the first seed of every test outside dv/tests/*.regress.list,
+# and make regress runs every seed of every test (dv/tests/README.rst).
 RUN_TESTS = python3 scripts/run_tests.py -j $(JOBS) $(if $(SIM),--sim $(SIM)) \
   $(addprefix --only ,$(ONLY))
 
@@ -142,7 +155,7 @@ test:
 	$(RUN_TESTS) --first-seed $(TEST_ARGS)
 
 regress:
-	$(RUN_TESTS) $(TEST_ARGS)
+	$(RUN_TESTS) --regress $(TEST_ARGS)
 
 # =============================================================================
 # Mutants

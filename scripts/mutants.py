@@ -284,16 +284,20 @@ def verdict(results):
 
 
 class Baseline:
-    """Runs each seed of a test once on the unchanged copy, when a row first needs it."""
+    """Runs a seed once on the unchanged copy when a row needs it and make test did not pass it."""
 
-    def __init__(self, root, tests, timeout):
+    def __init__(self, root, tests, timeout, tested):
         copy_tree(root)
         self.runner = test_runner(root, timeout)
         self.tests = tests
+        self.passed = {(name, test["seeds"][0]) for name, test in tests.items()
+                       if tested and not test["known"]}
         self.lock = threading.Lock()
         self.runs = {}
 
     def result(self, name, seed):
+        if (name, seed) in self.passed:
+            return {"outcome": "pass"}
         with self.lock:
             owner = (name, seed) not in self.runs
             if owner:
@@ -345,8 +349,9 @@ class Mutant:
             return None
         result = self.runner.run(self.test, seed)
 
-        # a seed counts only where the unchanged copy passes it
-        if self.baseline.result(self.test["name"], seed)["outcome"] != "pass":
+        # a failing seed counts only where the unchanged copy passes it
+        if result["outcome"] != "pass" and \
+                self.baseline.result(self.test["name"], seed)["outcome"] != "pass":
             result = dict(result, outcome="baseline", phase="baseline",
                           reason=f"baseline of seed {seed} does not pass")
         with self.lock:
@@ -374,8 +379,7 @@ class Mutant:
         if proved:
             self.outcome = ("equivalent", self.proof)
             return self.outcome
-        for seed in self.test["seeds"]:
-            submit(seed)
+        submit(self.test["seeds"])
         return None
 
 
@@ -481,23 +485,20 @@ def run(options):
     rows = [row for row in rows if not options.id or row["id"] in options.id]
 
     tests = read_tests(ROOT)
-    baseline = Baseline(BUILD / "baseline", tests, options.timeout)
+    baseline = Baseline(BUILD / "baseline", tests, options.timeout, options.tested)
     history_path = BUILD / "seconds.json"
     history = json.loads(history_path.read_text()) if history_path.is_file() else {}
-
-    # longest first, and the first seed of every row before any second seed
-    def seconds(name):
-        return history.get(name, 600.0 if tests[name]["top"] == "tb_top" else 60.0)
 
     mutants = [Mutant(row, tests.get(row["test"]), baseline, options.timeout) for row in rows]
     proving = [mutant for mutant in mutants
                if mutant.test and mutant.row["note"].startswith("equivalent:")]
-    jobs = sorted(((index, -seconds(mutant.test["name"]), order), mutant, seed)
-                  for order, mutant in enumerate(mutants) if mutant.test and mutant not in proving
-                  for index, seed in enumerate(mutant.test["seeds"]))
 
-    outcomes = {}
-    lock = threading.Lock()
+    # longest first, and a later seed of a row only after the earlier ones survived
+    jobs = sorted(((-history.get(mutant.test["name"], 600.0 if mutant.test["top"] == "tb_top"
+                                 else 60.0), order), mutant, mutant.test["seeds"])
+                  for order, mutant in enumerate(mutants) if mutant.test and mutant not in proving)
+
+    outcomes, lock = {}, threading.Lock()
 
     def report(mutant, status, reason):
         row = mutant.row
@@ -506,9 +507,8 @@ def run(options):
             print(f"{status.upper():<11}{row['id']}  {row['unit']:<12}{row['kind']:<9}"
                   f"{row['file']}:{row['line']}  {row['test']}: {reason}", flush=True)
 
-    def work(job):
-        _, mutant, seed = job
-        outcome = mutant.run_seed(seed)
+    def work(mutant, seeds):
+        outcome = next(filter(None, map(mutant.run_seed, seeds)), None)
         if outcome is not None:
             report(mutant, *outcome)
 
@@ -522,15 +522,14 @@ def run(options):
     futures = []
 
     def prove(mutant):
-        outcome = mutant.run_proof(lambda seed: futures.append(
-            pool.submit(work, (None, mutant, seed))))
+        outcome = mutant.run_proof(lambda seeds: futures.append(pool.submit(work, mutant, seeds)))
         if outcome is not None:
             report(mutant, *outcome)
 
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         with ThreadPoolExecutor(max_workers=max(1, options.jobs // 2)) as proofs:
             futures += [proofs.submit(prove, mutant) for mutant in proving]
-            futures += [pool.submit(work, job) for job in jobs]
+            futures += [pool.submit(work, *job[1:]) for job in jobs]
     for future in futures:
         future.result()
 
@@ -573,6 +572,7 @@ def main():
     run_parser = commands.add_parser("run", help="run every row")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--id", action="append", help="run only this row (repeatable)")
+    run_parser.add_argument("--tested", action="store_true", help="first seeds passed make test")
     run_parser.add_argument("--timeout", type=float, default=3600.0,
                             help="wall-clock seconds for each step of a test")
     options = parser.parse_args()

@@ -93,6 +93,7 @@ def read_lists(root):
             if not test["files"]:
                 raise ListError(f"{where}: no file list")
             test.update(where=where, files=test["files"].split(), top=top[0],
+                        regress=list_path.name.endswith(".regress.list"),
                         dut=top[1] if len(top) == 2 else "", random_init=random_init,
                         seeds=parse_seeds(test["seeds"], where),
                         plusargs=shlex.split(test["plusargs"]))
@@ -475,6 +476,8 @@ def main():
                         help="run tests whose name contains this text (repeatable)")
     parser.add_argument("--first-seed", action="store_true",
                         help="run only the first seed of each test")
+    parser.add_argument("--regress", action="store_true",
+                        help="also run the tests of dv/tests/*.regress.list")
     parser.add_argument("--random-init", action="store_true",
                         help="start the DUT from a random two-state value")
     parser.add_argument("--sim", default=os.environ.get("SIM") or "default",
@@ -491,7 +494,7 @@ def main():
     options = parser.parse_args()
     root = Path(__file__).resolve().parent.parent
     try:
-        tests = [test for test in read_lists(root)
+        tests = [test for test in read_lists(root) if options.regress or not test["regress"]
                  if not options.only or any(word in test["name"] for word in options.only)]
         for test in tests:
             if test["known"].startswith("verilator:") and options.sim != "verilator":
