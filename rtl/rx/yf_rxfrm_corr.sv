@@ -90,23 +90,30 @@ module yf_rxfrm_corr
   // ===========================================================================
   // Quarter counts
   // ===========================================================================
-  quarter_counts_t quarter_r [BEAT_W];
+  // The counts of all positions are loops in one block rather than generate
+  // instances, so that Verilator builds one loop instead of inlining the
+  // count 4096 times. The logic per position is the same.
+  quarter_counts_t quarter_nxt[BEAT_W];
+  quarter_counts_t quarter_r  [BEAT_W];
   logic            valid_1_r;
   logic            edge_1_r;
 
-  for (genvar p = 0; p < BEAT_W; p++) begin : g_quarter
-    for (genvar q = 0; q < QUARTERS; q++) begin : g_part
-      localparam logic [QUARTER_W-1:0] PATTERN = FAW[q*QUARTER_W+:QUARTER_W];
+  always_comb begin
+    for (int p = 0; p < BEAT_W; p++) begin
+      for (int q = 0; q < QUARTERS; q++) begin
+        logic [QUARTER_W-1:0] pattern;
+        logic [QUARTER_W-1:0] mismatch;
 
-      logic [QUARTER_W-1:0] mismatch;
-
-      assign mismatch = (PATTERN & ~window_sign[p+q*QUARTER_W+:QUARTER_W]) |
-          (~PATTERN & window_nonpositive[p+q*QUARTER_W+:QUARTER_W]);
-
-      always_ff @(posedge i_clk) begin
-        quarter_r[p][q] <= count_ones(mismatch);
+        pattern  = FAW[q*QUARTER_W+:QUARTER_W];
+        mismatch = (pattern & ~window_sign[p+q*QUARTER_W+:QUARTER_W]) |
+            (~pattern & window_nonpositive[p+q*QUARTER_W+:QUARTER_W]);
+        quarter_nxt[p][q] = count_ones(mismatch);
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    quarter_r <= quarter_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -124,33 +131,29 @@ module yf_rxfrm_corr
   // ===========================================================================
   // The sum of the four counts and 255 - tolerance carries into bit 8
   // exactly when the count exceeds the tolerance.
-  logic [7:0] allowance_r;
+  logic [       7:0] allowance_r;
+  logic [BEAT_W-1:0] match_nxt;
+  logic [BEAT_W-1:0] match_r;
+  logic              valid_2_r;
 
   always_ff @(posedge i_clk) begin
     allowance_r <= ~{1'b0, i_tolerance};
   end
 
-  logic [BEAT_W-1:0] match_r;
-  logic              valid_2_r;
+  // Positions below FAW_REACH lie in the previous beat, which does not exist
+  // for the first beat after a start.
+  always_comb begin
+    for (int p = 0; p < BEAT_W; p++) begin
+      logic [EXCESS_W-1:0] excess;
 
-  for (genvar p = 0; p < BEAT_W; p++) begin : g_match
-    logic [EXCESS_W-1:0] excess;
-    logic                in_stream;
-
-    assign excess = EXCESS_W'(quarter_r[p][0]) + EXCESS_W'(quarter_r[p][1]) +
-        EXCESS_W'(quarter_r[p][2]) + EXCESS_W'(quarter_r[p][3]) + EXCESS_W'(allowance_r);
-
-    // Positions below FAW_REACH lie in the previous beat, which does not
-    // exist for the first beat after a start.
-    if (p < FAW_REACH) begin : g_previous
-      assign in_stream = !edge_1_r;
-    end else begin : g_current
-      assign in_stream = 1'b1;
+      excess = EXCESS_W'(quarter_r[p][0]) + EXCESS_W'(quarter_r[p][1]) +
+          EXCESS_W'(quarter_r[p][2]) + EXCESS_W'(quarter_r[p][3]) + EXCESS_W'(allowance_r);
+      match_nxt[p] = !excess[EXCESS_W-1] && (p >= FAW_REACH || !edge_1_r);
     end
+  end
 
-    always_ff @(posedge i_clk) begin
-      match_r[p] <= !excess[EXCESS_W-1] && in_stream;
-    end
+  always_ff @(posedge i_clk) begin
+    match_r <= match_nxt;
   end
 
   always_ff @(posedge i_clk) begin
