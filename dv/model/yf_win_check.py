@@ -11,7 +11,9 @@ which must be caught.
 """
 
 import argparse
+import bisect
 import dataclasses
+import functools
 import math
 import sys
 from collections import defaultdict
@@ -122,17 +124,34 @@ class Schedule:
     arrival_rows: int = 3
     decision_per_batch: bool = False
 
+    # lookups built once per schedule
+    @functools.cached_property
+    def read_table(self):
+        return dict(self.reads)
+
+    @functools.cached_property
+    def write_table(self):
+        return dict(self.writes)
+
+    @functools.cached_property
+    def last_reads(self):
+        last = {}
+        for (agent, _), (beat, _) in self.reads:
+            stage = AGENTS[agent][0]
+            last[stage] = max(last.get(stage, beat), beat)
+        return last
+
     def read(self, agent, array):
-        return dict(self.reads).get((agent, array))
+        return self.read_table.get((agent, array))
 
     def write(self, agent, array):
-        return dict(self.writes).get((agent, array))
+        return self.write_table.get((agent, array))
 
     def latency(self, stage):
         return self.soft_latency if stage <= 3 else self.hard_latency
 
     def last_read(self, stage):
-        return max(beat for (agent, _), (beat, _) in self.reads if AGENTS[agent][0] == stage)
+        return self.last_reads[stage]
 
     def batch_beat(self, stage, batch):
         """Beat in which a batch is selected from the input registers into the engines."""
@@ -198,7 +217,7 @@ def slot_lengths():
 # =============================================================================
 # Access generation
 # =============================================================================
-@dataclasses.dataclass
+@dataclasses.dataclass(slots=True)
 class Access:
     beat: int
     epoch: int
@@ -444,14 +463,16 @@ def visible(schedule, write, reader_slot, reader):
 
 def expected_value(schedule, log, access):
     writes = log.get((access.epoch, access.array, access.row, access.column), [])
-    seen = [write for write in writes if visible(schedule, write, access.slot, access.agent)]
     if access.array == "D":
-        return tuple(writer_id(write) for write in seen) or None
-    return writer_id(seen[-1]) if seen else None
+        return tuple(writer_id(write) for write in writes
+                     if visible(schedule, write, access.slot, access.agent)) or None
+    for write in reversed(writes):
+        if visible(schedule, write, access.slot, access.agent):
+            return writer_id(write)
+    return None
 
 
-def check_visibility(schedule, accesses, substituted, tags, result):
-    log = rule_log(accesses)
+def check_visibility(schedule, accesses, substituted, tags, log, result):
     for access in real(accesses):
         if access.write or access.array in REGISTERS:
             continue
@@ -504,14 +525,13 @@ def check_visibility(schedule, accesses, substituted, tags, result):
             result.count("egress reads checked")
 
 
-def check_conversion(schedule, accesses, result):
+def check_conversion(schedule, accesses, log, result):
     """Stage 4 takes the stage 3 front decisions of columns 3 to 7 from registers.
 
     They equal the model's conversion if the model's stage 4 read sees the stage 3
     front extrinsic of the same decode, and the channel and back values that stage 3
     front read are still the ones that stage 4 would read.
     """
-    log = rule_log(accesses)
     writes = {(a.epoch, a.row, a.column): a for a in accesses
               if a.array == "H" and a.write}
     reads = defaultdict(list)
@@ -544,9 +564,8 @@ def check_conversion(schedule, accesses, result):
                         f"not ready for stage 4")
 
 
-def check_pairs(schedule, accesses, result):
+def check_pairs(schedule, accesses, log, result):
     """Every close read-after-write pair of one kind has one beat outcome."""
-    log = rule_log(accesses)
     outcome = defaultdict(set)
     count = defaultdict(int)
     for access in real(accesses):
@@ -572,9 +591,8 @@ def check_pairs(schedule, accesses, result):
     return table
 
 
-def check_within_stage(accesses, result):
+def check_within_stage(accesses, log, result):
     """Every front read sees its own stage's back result for that block."""
-    log = rule_log(accesses)
     for access in real(accesses):
         if access.write or access.agent not in ("s1f", "s2f", "s3f", "s4f", "s5f") or \
                 access.array not in ("BE", "D"):
@@ -811,14 +829,7 @@ def busiest(accesses, starts, window):
 
 
 def next_slot(bounds, beat):
-    low, high = 0, len(bounds) - 1
-    while low < high:
-        middle = (low + high + 1) // 2
-        if bounds[middle] <= beat:
-            low = middle
-        else:
-            high = middle - 1
-    return low
+    return max(0, bisect.bisect_right(bounds, beat) - 1)
 
 
 # =============================================================================
@@ -872,10 +883,11 @@ def run(schedule, frames, flush_phase, gap):
 
     check_conflicts(schedule, accesses, starts_of, result)
     tags = simulate(schedule, accesses, result)
-    check_visibility(schedule, accesses, substituted, tags, result)
-    check_conversion(schedule, accesses, result)
-    table = check_pairs(schedule, accesses, result)
-    check_within_stage(accesses, result)
+    log = rule_log(accesses)
+    check_visibility(schedule, accesses, substituted, tags, log, result)
+    check_conversion(schedule, accesses, log, result)
+    table = check_pairs(schedule, accesses, log, result)
+    check_within_stage(accesses, log, result)
     check_rings(accesses, result)
     check_pipeline(schedule, accesses, starts, result)
     check_registers(schedule, accesses, starts, result)
