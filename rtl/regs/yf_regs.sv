@@ -36,11 +36,15 @@ module yf_regs
     input  logic                    i_rx_frame_event,
     input  logic                    i_fifo_drop_event,
     input  logic                    i_failed_beat_event,
-    input  logic                    i_row_valid,
-    input  logic [ ROW_COUNT_W-1:0] i_row_ones,
-    input  logic [ ROW_COUNT_W-1:0] i_row_zeros,
-    input  logic [SLOT_COUNT_W-1:0] i_row_uncorrectable,
-    output logic                    o_rx_run
+    input  logic                        i_row_valid,
+    input  logic [     ROW_COUNT_W-1:0] i_row_ones,
+    input  logic [     ROW_COUNT_W-1:0] i_row_zeros,
+    input  logic [    SLOT_COUNT_W-1:0] i_row_uncorrectable,
+    input  logic                        i_tile_valid         = 1'b0,
+    input  logic [STC_TILE_COUNT_W-1:0] i_tile_ones          = '0,
+    input  logic [STC_TILE_COUNT_W-1:0] i_tile_zeros         = '0,
+    input  logic [ STC_TILE_FAIL_W-1:0] i_tile_uncorrectable = '0,
+    output logic                        o_rx_run
 );
 
   // ===========================================================================
@@ -62,11 +66,16 @@ module yf_regs
   localparam int unsigned STROBES = APB_DATA_W / 8;
   localparam int unsigned COUNTER_STRIDE = 8;
   localparam int unsigned COUNTER_HI_W = COUNTER_W - APB_DATA_W;
-  localparam int unsigned INCREMENT_W = ROW_COUNT_W;
+  localparam int unsigned INCREMENT_W = STC_TILE_COUNT_W;
 
   // corrected bits of one row pair, both lanes
   localparam int unsigned ROW_COUNT_MAX = BRD_LANES * BRD_B * BRD_N;
   localparam int unsigned ROW_SPACING = 4;
+
+  // Tile rows can arrive in every cycle, so the counters are split into two
+  // parts of 24 bits, whose carries are at least 256 tile rows apart.
+  localparam int unsigned INCREMENT_MAX = 2 ** STC_TILE_COUNT_W - 1;
+  localparam int unsigned COUNT_PARTS = 2;
 
   localparam config_t CONFIG_RESET = '{
       mode: MODE_BRAIDED,
@@ -430,13 +439,34 @@ module yf_regs
       i_apb_pwdata[CNT_CTRL_SNAPSHOT];
   assign count_clear = count_snapshot & i_apb_pwdata[CNT_CTRL_CLEAR];
 
+  // Code counts. A row pair and a tile row never arrive in one cycle,
+  // because the decoder of the other mode hands over only for a few cycles
+  // after a mode change and then waits for a lock. Either is taken when it
+  // arrives, so the counts read out before a mode change are kept.
+  logic                   code_valid;
+  logic [INCREMENT_W-1:0] code_ones;
+  logic [INCREMENT_W-1:0] code_zeros;
+  logic [INCREMENT_W-1:0] code_uncorrectable;
+
+  always_comb begin
+    code_valid         = i_row_valid || i_tile_valid;
+    code_ones          = INCREMENT_W'(i_tile_ones);
+    code_zeros         = INCREMENT_W'(i_tile_zeros);
+    code_uncorrectable = INCREMENT_W'(i_tile_uncorrectable);
+    if (i_row_valid) begin
+      code_ones          = INCREMENT_W'(i_row_ones);
+      code_zeros         = INCREMENT_W'(i_row_zeros);
+      code_uncorrectable = INCREMENT_W'(i_row_uncorrectable);
+    end
+  end
+
   // event sources
   always_comb begin
     count_increment = '0;
-    if (i_row_valid) begin
-      count_increment[CNT_CORRECTED_ONES]  = i_row_ones;
-      count_increment[CNT_CORRECTED_ZEROS] = i_row_zeros;
-      count_increment[CNT_UNCORRECTABLE]   = INCREMENT_W'(i_row_uncorrectable);
+    if (code_valid) begin
+      count_increment[CNT_CORRECTED_ONES]  = code_ones;
+      count_increment[CNT_CORRECTED_ZEROS] = code_zeros;
+      count_increment[CNT_UNCORRECTABLE]   = code_uncorrectable;
     end
     count_increment[CNT_FAILED_BEATS] = INCREMENT_W'(i_failed_beat_event);
     count_increment[CNT_RX_FRAMES]    = INCREMENT_W'(i_rx_frame_event);
@@ -447,8 +477,9 @@ module yf_regs
 
   yf_regs_count #(
       .INCREMENT_W      (INCREMENT_W),
-      .INCREMENT_MAX    (ROW_COUNT_MAX),
-      .INCREMENT_SPACING(ROW_SPACING)
+      .INCREMENT_MAX    (INCREMENT_MAX),
+      .INCREMENT_SPACING(1),
+      .COUNT_PARTS      (COUNT_PARTS)
   ) u_count (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -470,9 +501,9 @@ module yf_regs
       .i_sd_set     (monitor_r.sd_set),
       .i_sd_clear   (monitor_r.sd_clear),
       .i_sf_set     (monitor_r.sf_set),
-      .i_row_valid  (i_row_valid),
-      .i_row_ones   (i_row_ones),
-      .i_row_zeros  (i_row_zeros),
+      .i_count_valid(code_valid),
+      .i_count_ones (code_ones),
+      .i_count_zeros(code_zeros),
       .i_failed_beat(i_failed_beat_event),
       .i_locked     (i_rx_locked),
       .i_los        (i_rx_los_event),
@@ -529,7 +560,7 @@ module yf_regs
   logic                                                                 access_phase;
   logic                                                                 setup_or_wait;
   logic [APB_ADDR_W+APB_DATA_W+$bits(i_apb_pstrb)+$bits(i_apb_pprot):0] request;
-  logic [                                                          9:0] controls;
+  logic [                                                         10:0] controls;
   logic [                                              ROW_SPACING-2:0] rows_recent;
 
   assign access_phase = i_apb_psel & i_apb_penable;
@@ -547,7 +578,8 @@ module yf_regs
     i_rx_frame_event,
     i_fifo_drop_event,
     i_failed_beat_event,
-    i_row_valid
+    i_row_valid,
+    i_tile_valid
   };
 
   always_ff @(posedge i_clk) begin
@@ -583,6 +615,16 @@ module yf_regs
       {i_row_ones, i_row_zeros, i_row_uncorrectable}
   ))
   else $error("yf_regs: unknown row counts");
+
+  a_tile_counts_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tile_valid |-> !$isunknown(
+      {i_tile_ones, i_tile_zeros, i_tile_uncorrectable}
+  ))
+  else $error("yf_regs: unknown tile row counts");
+
+  a_one_code_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_row_valid && i_tile_valid))
+  else $error("yf_regs: row pair and tile row counts in one cycle");
 
   a_row_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> rows_recent == '0)

@@ -17,12 +17,12 @@ module yf_regs_alarm
     input logic [  SF_THRESHOLD_W-1:0] i_sf_set,
 
     // receive events
-    input logic                   i_row_valid,
-    input logic [ROW_COUNT_W-1:0] i_row_ones,
-    input logic [ROW_COUNT_W-1:0] i_row_zeros,
-    input logic                   i_failed_beat,
-    input logic                   i_locked,
-    input logic                   i_los,
+    input logic                        i_count_valid,
+    input logic [STC_TILE_COUNT_W-1:0] i_count_ones,
+    input logic [STC_TILE_COUNT_W-1:0] i_count_zeros,
+    input logic                        i_failed_beat,
+    input logic                        i_locked,
+    input logic                        i_los,
 
     output logic o_sd,
     output logic o_sf,
@@ -30,7 +30,7 @@ module yf_regs_alarm
     output logic o_sf_event
 );
 
-  localparam int unsigned CORRECTED_W = ROW_COUNT_W + 1;
+  localparam int unsigned CORRECTED_W = STC_TILE_COUNT_W + 1;
 
   // ===========================================================================
   // Registered events
@@ -45,7 +45,7 @@ module yf_regs_alarm
       failed_r    <= 1'b0;
       bad_r       <= 1'b0;
     end else begin
-      corrected_r <= i_row_valid ? CORRECTED_W'(i_row_ones) + CORRECTED_W'(i_row_zeros) : '0;
+      corrected_r <= i_count_valid ? CORRECTED_W'(i_count_ones) + CORRECTED_W'(i_count_zeros) : '0;
       failed_r    <= i_failed_beat;
       bad_r       <= !i_locked || i_los;
     end
@@ -178,7 +178,7 @@ module yf_regs_alarm
 `ifndef SYNTHESIS
   a_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_run, i_restart, i_row_valid, i_failed_beat, i_locked, i_los}
+      {i_run, i_restart, i_count_valid, i_failed_beat, i_locked, i_los}
   ))
   else $error("yf_regs_alarm: unknown control or event");
 

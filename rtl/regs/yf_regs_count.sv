@@ -5,12 +5,13 @@
 module yf_regs_count
   import yf_pkg::*;
 #(
-    parameter int unsigned INCREMENT_W        = ROW_COUNT_W,
+    parameter int unsigned INCREMENT_W        = STC_TILE_COUNT_W,
     // counters from this one on add at most one per cycle
     parameter int unsigned FIRST_UNIT_COUNTER = int'(CNT_FAILED_BEATS),
-    // largest increment and the fewest cycles between two increments above one
-    parameter int unsigned INCREMENT_MAX      = BRD_LANES * BRD_B * BRD_N,
-    parameter int unsigned INCREMENT_SPACING  = 4
+    // largest increment, fewest cycles between two increments above one, parts
+    parameter int unsigned INCREMENT_MAX      = 2 ** STC_TILE_COUNT_W - 1,
+    parameter int unsigned INCREMENT_SPACING  = 1,
+    parameter int unsigned COUNT_PARTS        = 2
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
@@ -20,7 +21,6 @@ module yf_regs_count
     output logic [COUNTERS-1:0][  COUNTER_W-1:0] o_snapshot
 );
 
-  localparam int unsigned COUNT_PARTS = 4;
   localparam int unsigned COUNT_PART_W = COUNTER_W / COUNT_PARTS;
 
   // ===========================================================================
@@ -69,9 +69,9 @@ module yf_regs_count
 
     // The full flags of the upper parts are taken one cycle late. A part
     // changes only with the carry from below, and the next carry from the
-    // first part comes at least COUNT_PARTS cycles after the last, so the
-    // flags above a pending carry are always current. Clear and overflow
-    // set the parts, and the flags follow at once.
+    // first part comes at least COUNT_PARTS cycles after the last (checked
+    // below), so the flags above a pending carry are always current. Clear
+    // and overflow set the parts, and the flags follow at once.
     assign upper_full_nxt = clear_r ? '0 : overflow ? '1 : part_full;
 
     // A pending carry that would pass every part above it means the count
@@ -105,7 +105,9 @@ module yf_regs_count
         for (int i = 1; i < COUNT_PARTS; i++) begin
           part_nxt[i] = '0;
         end
-        carry_nxt[COUNT_PARTS-2:1] = '0;
+        for (int i = 1; i < COUNT_PARTS - 1; i++) begin
+          carry_nxt[i] = 1'b0;
+        end
       end else if (overflow) begin
         part_nxt  = '1;
         carry_nxt = '0;
@@ -158,13 +160,17 @@ module yf_regs_count
     $error("yf_regs_count: counter parts do not split the counter evenly");
   end
 
-  // A row increment must leave a single carry out of the first part.
+  // An increment must leave a single carry out of the first part.
   if (INCREMENT_MAX > 2 ** COUNT_PART_W || INCREMENT_W > COUNT_PART_W + 1) begin : g_count_increment
-    $error("yf_regs_count: row increment too wide for the first counter part");
+    $error("yf_regs_count: increment too wide for the first counter part");
   end
 
-  if (INCREMENT_SPACING < COUNT_PARTS) begin : g_count_spacing
-    $error("yf_regs_count: rows closer than the carry chain is long");
+  // After a carry the first part holds less than INCREMENT_MAX, so either
+  // the spacing of the increments or the width of the part keeps two carries
+  // COUNT_PARTS cycles apart.
+  if (INCREMENT_SPACING < COUNT_PARTS
+      && 2 ** COUNT_PART_W < COUNT_PARTS * INCREMENT_MAX) begin : g_count_spacing
+    $error("yf_regs_count: carries closer than the carry chain is long");
   end
 
   function automatic logic [COUNTER_W-1:0] saturating_add(input logic [COUNTER_W-1:0] count,
