@@ -490,13 +490,23 @@ stage 5 corrects a column that stage 4 then rejects.
 8. Flush, relock and history
 ============================
 
-A flush (loss of lock, loss of signal or ``CTRL.RX_SOFT_RESET``) clears the
-valid bits of every stage pipeline, the result and merge registers, H, the
-stage 3 decision staging, the fail flags, the syndrome accumulators of the
-final check and the row counters. Every access that has not yet taken place is
-cancelled, writes in flight included. RAM contents are not cleared. At the
-next lock, row 0 is the first row of the first frame, and slot 0 starts as
-in section 2.1.
+A flush (loss of lock, loss of signal, a change of ``CTRL.MODE`` or
+``CTRL.RX_SOFT_RESET``) clears the valid bits of every stage pipeline, the
+result and merge registers, H, the stage 3 decision staging, the fail flags,
+the syndrome accumulators of the final check and the row counters. Every
+access that has not yet taken place is cancelled, writes in flight included.
+RAM contents are not cleared. At the next lock, row 0 is the first row of the
+first frame, and slot 0 starts as in section 2.1.
+
+A row whose egress read took place before the flush still leaves, with its
+fail flag, its final check and its counts. The hand-over that follows the
+egress read runs on cycles and is not cleared, so ``o_row_valid`` of such a
+row comes up to five cycles after the flush. The leaving row takes its flag
+in the cycle in which the fail flags are cleared. The syndrome accumulators
+are cleared one cycle later, together with the check of a row read in the
+last beat before the flush, which still uses their contents. No beat comes in
+the cycle of a flush, and the next lock makes its first egress read 104 slots
+after it starts, so nothing of the old lock reaches a row of the new one.
 
 Rows below 0 are history. They are never read or written. A read of a
 history block is replaced by the constants given in the following table, and
@@ -543,9 +553,9 @@ back bits are the last to change. History rows contribute zero. The number
 of such failures of the row pair is handed to egress with the row
 (``o_row_uncorrectable``), and 22 block rows of 16 accumulators per lane are
 live. The entry of row ``R`` is cleared in the read that completes it, so
-that row ``R + 22`` starts from zero, and every entry is cleared by a flush.
-Without the flush an entry left by the old lock would be added to a row of
-the new one.
+that row ``R + 22`` starts from zero, and every entry is cleared one cycle
+after a flush (section 8). Without that clear an entry left by the old lock
+would be added to a row of the new one.
 
 The fail flag handed to egress is the flag above, or the final check, or the
 row index rule: every row ``R`` below 21 of a lock is flagged.

@@ -79,11 +79,13 @@ the same cycle.
 ====================
 
 ``yf_brd_dec`` drives the signals given in the following table, once per
-slot. ``o_row_valid`` is high five cycles after the cycle that carries the
-FIN read in beat 12 of slot ``R + 101`` (braided window specification,
-section 9), whether or not the cycles between carry beats, because the final
-check and the counts after the read run on cycles. A row whose FIN read took place before a flush is
-still handed over, and the egress discards it.
+slot. ``o_row_valid`` of row ``R`` is high five cycles after the cycle of the
+D and G read in beat 3 of slot ``R + 104`` (braided window specification,
+sections 9 and 10), whether or not the cycles between carry beats, because
+the final check and the counts after the read run on cycles. A row whose D
+and G read took place before a flush is still handed over, with its flag and
+counts, up to five cycles after the flush. The egress delivers the host beats
+that such a row completes and discards only the incomplete one (section 4).
 
 =======================  ====================  ========================================
 Signal                   Type                  Meaning

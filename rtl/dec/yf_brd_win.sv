@@ -182,8 +182,10 @@ module yf_brd_win
 
   assign egress_read = beat_r && timing.phase[WIN_EGRESS_BEAT] && !pos.egress_hard.history;
 
+  // A flush leaves this pipeline alone, so that a row read before the flush
+  // still leaves with its flag, check and counts.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush_r) begin
+    if (!i_rst_n) begin
       egress_r <= '0;
     end else begin
       egress_r <= {egress_r[2:0], egress_read};
@@ -369,6 +371,10 @@ module yf_brd_win
     soft_enable_r == {BRD_LANES * SOFT_STAGES{beat_r}} &&
     hard_enable_r == {BRD_LANES * WIN_HARD_STAGES{beat_r}})
   else $error("yf_brd_win: engine enable copies differ from the beat");
+
+  a_no_beat_with_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_beat)
+  else $error("yf_brd_win: beat in the cycle of a flush");
 
   a_row_valid_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_valid |=> !o_row_valid)

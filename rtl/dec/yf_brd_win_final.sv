@@ -82,15 +82,21 @@ module yf_brd_win_final
     flag_add_mask = (i_beat && i_flag_set) ? flag_set_mask : '0;
   end
 
+  // The flag of the leaving row is kept through a flush, because a row read
+  // in the last beat before the flush loads it in the cycle of the clear.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      flag_r     <= '0;
-      flag_row_r <= 1'b0;
+      flag_r <= '0;
     end else begin
-      if (i_load) begin
-        flag_row_r <= flag_r[egress_row];
-      end
       flag_r <= (flag_r & ~flag_clear_mask) | flag_add_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flag_row_r <= 1'b0;
+    end else if (i_load) begin
+      flag_row_r <= flag_r[egress_row];
     end
   end
 
@@ -138,11 +144,22 @@ module yf_brd_win_final
   // ===========================================================================
   // Row d holds the components of block row R + d while row R leaves. Column C
   // of the leaving row adds front bits to row 21 - 2C, and row 0 completes.
+  // The clear comes one cycle after the flag clear, together with the check
+  // of a row read in the last beat before the flush, which still needs them.
   check_t [WIN_LIVE_ROWS-1:0][BRD_B-1:0] accumulator_r;
   check_t [        BRD_B-1:0]            done_r;
+  logic                                  check_clear_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) begin
+      check_clear_r <= 1'b0;
+    end else begin
+      check_clear_r <= i_clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || check_clear_r) begin
       accumulator_r <= '0;
     end else if (i_check) begin
       for (int unsigned d = 0; d + 1 < WIN_LIVE_ROWS; d++) begin
@@ -241,9 +258,8 @@ module yf_brd_win_final
   else $error("yf_brd_win_final: flag set on the row leaving");
 
   a_flush_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_clear
-  ) |-> flag_r == '0 && accumulator_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_clear) |-> flag_r == '0 ##1 accumulator_r == '0)
   else $error("yf_brd_win_final: flags or checks left after flush");
 `endif
 
