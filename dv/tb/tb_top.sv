@@ -646,21 +646,76 @@ module tb_top;
   localparam logic [31:0] CTRL_LOOP = CTRL_TX_RUN | CTRL_RX_RUN | (32'h1 << CTRL_LOOPBACK);
   localparam logic [APB_ADDR_W-1:0] ADDR_FIFO_DROPS_LO = REG_CNT_BASE + 8 * CNT_FIFO_DROPS;
 
-  bit rx_test;
-  int runs;
+  bit          rx_test;
+  int          runs;
+  // CTRL.MODE of the receive tests, kept in every CTRL write of rx_start and rx_stop
+  logic [31:0] rx_mode_ctrl;
 
   task automatic rx_log(input string what, input longint at);
     $fdisplay(runs, "%s %0d", what, at);
   endtask
 
   task automatic rx_start(input logic [31:0] ctrl_value);
-    u_apb.write(REG_CTRL, ctrl_value);
+    u_apb.write(REG_CTRL, ctrl_value | rx_mode_ctrl);
     rx_log("start", u_apb.access_cycle + 1);
   endtask
 
   task automatic rx_stop(input logic [31:0] ctrl_value);
-    u_apb.write(REG_CTRL, ctrl_value);
+    u_apb.write(REG_CTRL, ctrl_value | rx_mode_ctrl);
     rx_log("stop", u_apb.access_cycle + 1);
+  endtask
+
+  // The mode is written alone ahead of the enable.
+  task automatic rx_set_mode();
+    if (rx_mode_ctrl != 0) u_apb.write(REG_CTRL, rx_mode_ctrl);
+  endtask
+
+  // RX soft reset alone, released with a register access right after it
+  task automatic rx_soft_reset();
+    rx_stop(CTRL_RX_SOFT);
+    wait_cycles(20);
+    rx_start(CTRL_RX_RUN);
+    fork
+      reg_expect("CTRL right after the RX soft reset", REG_CTRL, CTRL_RX_RUN | rx_mode_ctrl);
+      begin
+        @(posedge clk);
+        check(line_rx_valid === 1'b1, "no line beat in the first cycle after the soft reset");
+      end
+    join
+  endtask
+
+  // Waits for the end of the line file. A counter snapshot with clear and
+  // changes of CTRL.MODE (RX_MODE_BEAT1, RX_MODE_BEAT2, ...) can be placed at
+  // line beats given by plusargs.
+  task automatic rx_drive_line();
+    int unsigned snapshot_beat;
+    int unsigned beat;
+    int unsigned mode_beats[$];
+    bit          snapshot_due;
+    logic [31:0] ctrl_value;
+
+    snapshot_due = $value$plusargs("RX_SNAPSHOT_BEAT=%d", snapshot_beat);
+    for (int k = 1; $value$plusargs($sformatf("RX_MODE_BEAT%0d=%%d", k), beat); k++)
+      mode_beats.push_back(beat);
+    while (!u_line_rx.done) begin
+      @(posedge clk);
+      if (snapshot_due && u_line_rx.beats_driven >= snapshot_beat) begin
+        snapshot_due = 1'b0;
+        log_counters("line", CNT_CLEAR);
+      end
+      if (mode_beats.size() > 0 && u_line_rx.beats_driven >= mode_beats[0]) begin
+        void'(mode_beats.pop_front());
+        rx_mode_ctrl ^= 32'h1 << CTRL_MODE;
+        ctrl_value = CTRL_RX_RUN | rx_mode_ctrl;
+        u_apb.write(REG_CTRL, ctrl_value);
+        rx_log("mode", u_apb.access_cycle + 1);
+        $display("CTRL.MODE %0d written in cycle %0d", rx_mode_ctrl[CTRL_MODE],
+                 u_apb.access_cycle);
+        reg_expect("CTRL after the mode change", REG_CTRL, ctrl_value);
+      end
+    end
+    check(!snapshot_due && mode_beats.size() == 0,
+          "the line ended before a planned snapshot or mode change");
   endtask
 
   task automatic wait_rx_idle(input int cycles);
@@ -676,9 +731,11 @@ module tb_top;
     int unsigned        loopback_cycles;
     logic        [31:0] data;
     longint             release_cycle;
+    int unsigned        reset_cycles;
 
     rx_test = 1'b1;
     if (!$value$plusargs("RX_MODE=%s", mode)) mode = "line";
+    if ($test$plusargs("RX_STAIRCASE")) rx_mode_ctrl = 32'h1 << CTRL_MODE;
     runs = $fopen("rx_runs.txt", "w");
 
     if (mode == "loopback") begin
@@ -693,8 +750,16 @@ module tb_top;
       rx_stop(0);
     end else begin
       u_line_rx.open_files();
+      rx_set_mode();
       rx_start(CTRL_RX_RUN);
       u_line_rx.enable = 1'b1;
+
+      if (mode == "soft_reset") begin
+        reset_cycles = 2 * STC_FRAME_BEATS;
+        void'($value$plusargs("RX_RESET_CYCLES=%d", reset_cycles));
+        wait_cycles(reset_cycles + $urandom_range(0, 400));
+        rx_soft_reset();
+      end
 
       if (mode == "reset") begin
         wait_cycles(3 * BRD_FRAME_BEATS + $urandom_range(0, 400));
@@ -721,24 +786,18 @@ module tb_top;
               release_cycle + 1
               ));
         reg_expect("CTRL after i_rst_n", REG_CTRL, 0);
+        rx_set_mode();
         rx_start(CTRL_RX_RUN);
         wait_cycles(3 * BRD_FRAME_BEATS + $urandom_range(0, 400));
-
-        // RX soft reset alone, released with a register access right after it
-        rx_stop(CTRL_RX_SOFT);
-        wait_cycles(20);
-        rx_start(CTRL_RX_RUN);
-        fork
-          reg_expect("CTRL right after the RX soft reset", REG_CTRL, CTRL_RX_RUN);
-          begin
-            @(posedge clk);
-            check(line_rx_valid === 1'b1, "no line beat in the first cycle after the soft reset");
-          end
-        join
+        rx_soft_reset();
       end
 
-      while (!u_line_rx.done) @(posedge clk);
+      rx_drive_line();
       wait_rx_idle(1000);
+      if ($test$plusargs("RX_COUNTERS")) begin
+        log_counters("end", CNT_CLEAR);
+        log_counters("idle", CNT_SNAPSHOT);
+      end
       if (mode == "backpressure") begin
         u_apb.write(REG_CNT_CTRL, CNT_SNAPSHOT);
         u_apb.read(ADDR_FIFO_DROPS_LO, data, 1'b0);
@@ -1569,6 +1628,7 @@ module tb_top;
     segment = -1;
     events_total = 0;
     rx_test = 1'b0;
+    rx_mode_ctrl = '0;
     watchdog_limit = 60000;
     if ($value$plusargs("WATCHDOG=%d", watchdog_limit))
       $display("watchdog at %0d cycles", watchdog_limit);
