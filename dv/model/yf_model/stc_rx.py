@@ -79,16 +79,27 @@ class StcFramer(rx_counters.CountingFramer, _framer.StcFramerModel):
 
 class ModeFramer(_framer.StcModeFramerModel):
     """Framer that swaps between the braided and the staircase search at every
-    change of CTRL.MODE, starting in the mode given."""
+    change of CTRL.MODE, starting in the mode given. It records the frame
+    starts of CNT_RX_FRAMES like rx_counters.CountingFramer, whose _faw the
+    staircase search does not reach."""
 
     def __init__(self, config, changes, staircase):
         super().__init__(config, changes)
         self.staircase = staircase
         self.lock_modes = []
+        self.frame_starts = []
 
     def _lock(self, position, cycle, beat):
         super()._lock(position, cycle, beat)
         self.lock_modes.append("staircase" if self.staircase else "braided")
+        self.frame_starts.append(cycle)
+
+    def _faw(self, q, cycle, line_beat):
+        checked = self.locked and q == self.expected
+        locks = len(self.locks)
+        super()._faw(q, cycle, line_beat)
+        if checked and self.locked and len(self.locks) == locks:
+            self.frame_starts.append(cycle)
 
 
 # =============================================================================

@@ -15,6 +15,9 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from yf_model import rx, rx_counters, stc, stc_dec, stc_dec_galois, stc_rx, tx  # noqa: E402
 from yf_model import rx_check as base  # noqa: E402
 
+# cycles over which the egress queue of host beats can build up
+QUEUE_CYCLES = 320
+
 MODES = ("clean", "awgn", "patterns", "full_rate", "backpressure", "reset", "recovery",
          "mode_change")
 
@@ -136,10 +139,13 @@ def measure_latency(report, model, stimulus, stimulus_cycles, pairs, out_cycle, 
     """Latency of every staircase host beat received in order.
 
     A position leaves a fixed number of cycles after the line beat that
-    completes the frame beat of its last egress read, whatever the gaps. With
-    the line valid in every cycle from its first line beat to its output, it
-    must leave at most LATENCY_LIMIT cycles after that first line beat, and
-    the same number of cycles after it in every frame."""
+    completes the frame beat of its last egress read. Egress sends one host
+    beat per cycle, so a gap in the line can shorten the queue ahead of it,
+    and this is checked only where the line is valid from QUEUE_CYCLES before
+    that line beat to the output. With the line valid in every cycle from its
+    first line beat to its output, a host beat must leave at most
+    LATENCY_LIMIT cycles after that first line beat, and the same number of
+    cycles after it in every frame."""
     segment_of_cycle = np.cumsum(np.diff(np.concatenate([[0], stimulus.run])) == 1)
     taken = stimulus.run[stimulus_cycles] == 1
     first_position, _ = stc_rx.host_beat_positions()
@@ -149,8 +155,10 @@ def measure_latency(report, model, stimulus, stimulus_cycles, pairs, out_cycle, 
         if beat.mode != "staircase":
             continue
         leave = int(out_cycle[index])
-        steady.setdefault(beat.position, set()).add(leave - beat.cycle)
         lock = model.locks[beat.lock]
+        if leave < len(stimulus.valid) and \
+                stimulus.valid[max(lock["cycle"], beat.cycle - QUEUE_CYCLES):leave + 1].all():
+            steady.setdefault(beat.position, set()).add(leave - beat.cycle)
         segment = segment_of_cycle[lock["cycle"]]
         beat_cycles = stimulus_cycles[taken & (segment_of_cycle[stimulus_cycles] == segment)]
         first = (lock["position"] + beat.frame * stc_rx.FRAME_POSITIONS +
@@ -204,11 +212,17 @@ def predict_all(model, ends):
     brd_locks = [n for n, mode in enumerate(modes) if mode == "braided"]
     expected = stc_rx.predict(model, ends, stc_locks)
     if brd_locks:
-        proxy = SimpleNamespace(beats=[out for out in model.beats if out.lock in brd_locks])
+        numbers = [n for n, out in enumerate(model.beats) if out.lock in brd_locks]
+        proxy = SimpleNamespace(beats=[model.beats[n] for n in numbers])
         for beat in base.predict(proxy, ends):
             expected.append(stc_rx.Expected(0, beat.lock, beat.frame, beat.position, beat.data,
                                              beat.flag, beat.cycle, beat.optional, beat.end,
                                              beat.end_kind, mode="braided"))
+        for row in proxy.handovers:
+            out = model.beats[numbers[row.beat]]
+            model.handovers.append(stc_rx.TileRow(numbers[row.beat], row.ones, row.zeros,
+                                                  row.uncorrectable, out.lock, -1, -1))
+        model.handovers.sort(key=lambda row: row.beat)
     return stc_rx.number_in_order(expected)
 
 
