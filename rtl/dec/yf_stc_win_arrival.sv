@@ -1,0 +1,295 @@
+// =============================================================================
+// yf_stc_win_arrival.sv : staircase tile row assembly from inner decodes
+// =============================================================================
+
+module yf_stc_win_arrival
+  import yf_pkg::*;
+  import yf_stc_win_pkg::*;
+(
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_beat,
+    input  logic                                         i_flush,
+    // codeword register
+    input  logic                                         i_first,
+    input  logic [HAM_WORD_INDEX_W-1:0]                  i_index,
+    input  logic [       HAM_WORDS-1:0]                  i_valid,
+    input  logic [       HAM_WORDS-1:0][    HAM_N-1:0]   i_sign,
+    // inner decoder outputs, six beats later
+    input  logic [       HAM_WORDS-1:0]                  i_ham_valid,
+    input  logic [       HAM_WORDS-1:0][    HAM_N-1:0]   i_ham_word,
+    // complete tile rows and the ring halves of the waiting ones
+    output logic                                         o_complete,
+    output logic [                 7:0]                  o_complete_row,
+    input  logic                                         i_hard_half,
+    input  logic                                         i_sign_half,
+    output tile_line_t                                   o_hard_tiles,
+    output tile_line_t                                   o_sign_tiles,
+    // corrected parity and pad bits of each block position
+    output logic [                 7:0][STC_TILE_COUNT_W-1:0] o_parity_ones,
+    output logic [                 7:0][STC_TILE_COUNT_W-1:0] o_parity_zeros
+);
+
+  localparam int unsigned BEAT_BITS = HAM_WORDS * HAM_K;  // 952
+  localparam int unsigned FILL_W = $clog2(STW_RING_W);  // 14
+  localparam int unsigned WORD_COUNT_W = $clog2(HAM_N + 1);
+
+  // ===========================================================================
+  // Sign delay
+  // ===========================================================================
+  // Signs, slot valid bits and word index follow the codewords through
+  // yf_ham_sd, so stage STW_HAM_LATENCY-1 lines up with its outputs.
+  logic [STW_HAM_LATENCY-1:0][HAM_WORDS-1:0]                       delay_valid_r;
+  logic [STW_HAM_LATENCY-1:0]                                      delay_first_r;
+  logic [STW_HAM_LATENCY-1:0][HAM_WORD_INDEX_W-1:0]                delay_index_r;
+  logic [STW_HAM_LATENCY-1:0][HAM_WORDS-1:0][HAM_N-1:0]            delay_sign_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      delay_valid_r <= '0;
+      delay_first_r <= '0;
+    end else if (i_beat) begin
+      delay_valid_r <= {delay_valid_r[STW_HAM_LATENCY-2:0], i_valid};
+      delay_first_r <= {delay_first_r[STW_HAM_LATENCY-2:0], i_first && (i_valid != '0)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat) begin
+      delay_index_r <= {delay_index_r[STW_HAM_LATENCY-2:0], i_index};
+      delay_sign_r  <= {delay_sign_r[STW_HAM_LATENCY-2:0], i_sign};
+    end
+  end
+
+  logic [HAM_WORDS-1:0]             ham_valid;
+  logic                             ham_first;
+  logic [HAM_WORD_INDEX_W-1:0]      ham_index;
+  logic [HAM_WORDS-1:0][HAM_N-1:0]  ham_sign;
+
+  assign ham_valid = delay_valid_r[STW_HAM_LATENCY-1];
+  assign ham_first = delay_first_r[STW_HAM_LATENCY-1];
+  assign ham_index = delay_index_r[STW_HAM_LATENCY-1];
+  assign ham_sign  = delay_sign_r[STW_HAM_LATENCY-1];
+
+  // ===========================================================================
+  // Codeword register
+  // ===========================================================================
+  // Parity and pad bits count where the decision differs from the channel
+  // sign. A pad bit carries +15, so its sign is 0.
+  logic [HAM_WORDS-1:0][HAM_N-1:0] count_mask;
+  logic [HAM_WORDS-1:0][2:0]       word_block;
+  logic [HAM_WORDS-1:0]            word_opens;
+
+  always_comb begin
+    for (int unsigned s = 0; s < HAM_WORDS; s++) begin
+      logic [HAM_WORD_INDEX_W-1:0] word;
+      word          = ham_index + HAM_WORD_INDEX_W'(s);
+      count_mask[s] = '0;
+      for (int unsigned b = HAM_K; b < HAM_N; b++) begin
+        count_mask[s][b] = 1'b1;
+      end
+      for (int unsigned b = 0; b < HAM_K; b++) begin
+        if (word > HAM_WORD_INDEX_W'(STW_PAD_WORD) ||
+            (word == HAM_WORD_INDEX_W'(STW_PAD_WORD) && b >= STW_PAD_BIT)) begin
+          count_mask[s][b] = 1'b1;
+        end
+      end
+      if (!ham_valid[s]) begin
+        count_mask[s] = '0;
+      end
+
+      word_block[s] = '0;
+      word_opens[s] = (word == '0);
+      for (int unsigned block = 1; block < STC_BLOCKS_PER_FRAME; block++) begin
+        if (word >= HAM_WORD_INDEX_W'(block_first_word(block))) begin
+          word_block[s] = 3'(block);
+        end
+        if (word == HAM_WORD_INDEX_W'(block_first_word(block))) begin
+          word_opens[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic                                     hold_valid_r;
+  logic                                     hold_first_r;
+  logic [BEAT_BITS-1:0]                     hold_hard_r;
+  logic [BEAT_BITS-1:0]                     hold_sign_r;
+  logic [HAM_WORDS-1:0]                     hold_slot_r;
+  logic [HAM_WORDS-1:0][WORD_COUNT_W-1:0]   hold_ones_r;
+  logic [HAM_WORDS-1:0][WORD_COUNT_W-1:0]   hold_zeros_r;
+  logic [HAM_WORDS-1:0][2:0]                hold_block_r;
+  logic [HAM_WORDS-1:0]                     hold_opens_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      hold_valid_r <= 1'b0;
+      hold_slot_r  <= '0;
+    end else if (i_beat) begin
+      hold_valid_r <= (i_ham_valid != '0);
+      hold_slot_r  <= i_ham_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat && i_ham_valid != '0) begin
+      hold_first_r <= ham_first;
+      for (int unsigned s = 0; s < HAM_WORDS; s++) begin
+        hold_hard_r[HAM_K*s+:HAM_K] <= i_ham_word[s][HAM_K-1:0];
+        hold_sign_r[HAM_K*s+:HAM_K] <= ham_sign[s][HAM_K-1:0];
+        hold_ones_r[s]  <= WORD_COUNT_W'($countones(i_ham_word[s] & ~ham_sign[s] & count_mask[s]));
+        hold_zeros_r[s] <= WORD_COUNT_W'($countones(~i_ham_word[s] & ham_sign[s] & count_mask[s]));
+        hold_block_r[s] <= word_block[s];
+        hold_opens_r[s] <= word_opens[s];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assembly ring
+  // ===========================================================================
+  // Two tile rows of decisions and of signs. Staircase bit n of a frame lies
+  // at ring position n mod 16320, counted by the fill pointer.
+  logic [STW_RING_W-1:0] ring_hard_r;
+  logic [STW_RING_W-1:0] ring_sign_r;
+  logic [    FILL_W-1:0] fill_r;
+  logic [           8:0] row_r;
+
+  logic [    FILL_W-1:0] fill_base;
+  logic [      FILL_W:0] fill_end;
+  logic [    FILL_W-1:0] fill_next;
+  logic [    FILL_W-1:0] fill_step;
+  logic [           8:0] row_base;
+  logic                  complete;
+  logic [STW_RING_W-1:0] place_mask;
+  logic [STW_RING_W-1:0] place_hard;
+  logic [STW_RING_W-1:0] place_sign;
+  logic [ BEAT_BITS-1:0] beat_mask;
+
+  assign fill_base = hold_first_r ? '0 : fill_r;
+  assign row_base  = hold_first_r ? '0 : row_r;
+
+  always_comb begin
+    fill_step = '0;
+    beat_mask = '0;
+    for (int unsigned s = 0; s < HAM_WORDS; s++) begin
+      if (hold_slot_r[s]) begin
+        fill_step = fill_step + FILL_W'(HAM_K);
+        beat_mask[HAM_K*s+:HAM_K] = '1;
+      end
+    end
+    fill_end = (FILL_W + 1)'(fill_base) + (FILL_W + 1)'(fill_step);
+    if (fill_end >= (FILL_W + 1)'(STW_RING_W)) begin
+      fill_next = FILL_W'(fill_end - (FILL_W + 1)'(STW_RING_W));
+    end else begin
+      fill_next = FILL_W'(fill_end);
+    end
+  end
+
+  // a beat of at most 952 bits completes at most one tile row
+  assign complete = hold_valid_r && (row_base < 9'(STW_FRAME_ROWS)) &&
+      ((fill_base < FILL_W'(STW_ROW_W) && fill_end >= (FILL_W + 1)'(STW_ROW_W)) ||
+       fill_end >= (FILL_W + 1)'(STW_RING_W));
+
+  always_comb begin
+    logic [STW_RING_W-1:0] wide_mask;
+    logic [STW_RING_W-1:0] wide_hard;
+    logic [STW_RING_W-1:0] wide_sign;
+    wide_mask  = STW_RING_W'(beat_mask);
+    wide_hard  = STW_RING_W'(hold_hard_r & beat_mask);
+    wide_sign  = STW_RING_W'(hold_sign_r & beat_mask);
+    place_mask = (wide_mask << fill_base) | (wide_mask >> (STW_RING_W - 32'(fill_base)));
+    place_hard = (wide_hard << fill_base) | (wide_hard >> (STW_RING_W - 32'(fill_base)));
+    place_sign = (wide_sign << fill_base) | (wide_sign >> (STW_RING_W - 32'(fill_base)));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      fill_r <= '0;
+      row_r  <= '0;
+    end else if (i_beat && hold_valid_r) begin
+      fill_r <= fill_next;
+      row_r  <= complete ? row_base + 9'd1 : row_base;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat && hold_valid_r) begin
+      ring_hard_r <= (ring_hard_r & ~place_mask) | place_hard;
+      ring_sign_r <= (ring_sign_r & ~place_mask) | place_sign;
+    end
+  end
+
+  assign o_complete     = i_beat && complete;
+  assign o_complete_row = row_base[7:0];
+
+  // ===========================================================================
+  // Tile rows waiting for their writes
+  // ===========================================================================
+  assign o_hard_tiles = row_to_tiles(ring_hard_r[STW_ROW_W*i_hard_half+:STW_ROW_W]);
+  assign o_sign_tiles = row_to_tiles(ring_sign_r[STW_ROW_W*i_sign_half+:STW_ROW_W]);
+
+  // ===========================================================================
+  // Parity and pad counts per block
+  // ===========================================================================
+  // Entry b holds block b of the frame, from its first codeword until egress
+  // of tile row 31. A block's first codeword restarts its entry.
+  logic [7:0][STC_TILE_COUNT_W-1:0] parity_ones_r;
+  logic [7:0][STC_TILE_COUNT_W-1:0] parity_zeros_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parity_ones_r  <= '0;
+      parity_zeros_r <= '0;
+    end else if (i_beat && hold_valid_r) begin
+      for (int unsigned block = 0; block < STC_BLOCKS_PER_FRAME; block++) begin
+        logic [STC_TILE_COUNT_W-1:0] ones;
+        logic [STC_TILE_COUNT_W-1:0] zeros;
+        logic                        opens;
+        ones  = '0;
+        zeros = '0;
+        opens = 1'b0;
+        for (int unsigned s = 0; s < HAM_WORDS; s++) begin
+          if (hold_slot_r[s] && hold_block_r[s] == 3'(block)) begin
+            ones  = ones + STC_TILE_COUNT_W'(hold_ones_r[s]);
+            zeros = zeros + STC_TILE_COUNT_W'(hold_zeros_r[s]);
+            opens = opens | hold_opens_r[s];
+          end
+        end
+        if (opens) begin
+          parity_ones_r[block]  <= ones;
+          parity_zeros_r[block] <= zeros;
+        end else begin
+          parity_ones_r[block]  <= parity_ones_r[block] + ones;
+          parity_zeros_r[block] <= parity_zeros_r[block] + zeros;
+        end
+      end
+    end
+  end
+
+  assign o_parity_ones  = parity_ones_r;
+  assign o_parity_zeros = parity_zeros_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_ham_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_beat |-> i_ham_valid == ham_valid)
+  else $error("yf_stc_win_arrival: inner decoder outputs off the sign delay");
+
+  a_slots_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat |-> ((i_ham_valid + 1'b1) & i_ham_valid) == '0)
+  else $error("yf_stc_win_arrival: codeword slots not filled from slot 0");
+
+`ifndef FORMAL
+  a_pending_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$isunknown({hold_valid_r, fill_r, row_r}))
+  else $error("yf_stc_win_arrival: unknown fill pointer");
+`endif
+`endif
+
+endmodule
