@@ -228,7 +228,8 @@ def predict_all(model, ends):
 
 def check(options):
     report = base.Report()
-    source = np.load("stc_source.npz")
+    with np.load("stc_source.npz") as stored:
+        source = {key: stored[key] for key in stored.files}
     runs = base.read_runs("rx_runs.txt")
     changes = [cycle for kind, cycle in runs if kind == "mode"]
     runs = [(kind, cycle) for kind, cycle in runs if kind != "mode"]
