@@ -705,6 +705,7 @@ module tb_top;
       end
       if (mode_beats.size() > 0 && u_line_rx.beats_driven >= mode_beats[0]) begin
         void'(mode_beats.pop_front());
+        log_status();
         rx_mode_ctrl ^= 32'h1 << CTRL_MODE;
         ctrl_value = CTRL_RX_RUN | rx_mode_ctrl;
         u_apb.write(REG_CTRL, ctrl_value);
@@ -712,6 +713,7 @@ module tb_top;
         $display("CTRL.MODE %0d written in cycle %0d", rx_mode_ctrl[CTRL_MODE],
                  u_apb.access_cycle);
         reg_expect("CTRL after the mode change", REG_CTRL, ctrl_value);
+        log_status();
       end
     end
     check(!snapshot_due && mode_beats.size() == 0,

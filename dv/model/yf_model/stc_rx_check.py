@@ -12,11 +12,14 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from yf_model import rx, rx_counters, stc, stc_dec, stc_dec_galois, stc_rx, tx  # noqa: E402
+from yf_model import rx, rx_counters, rx_mode, stc, stc_dec, stc_dec_galois, stc_rx, tx  # noqa: E402
 from yf_model import rx_check as base  # noqa: E402
 
 # cycles over which the egress queue of host beats can build up
 QUEUE_CYCLES = 320
+
+# cycles around a modelled lock in which STATUS.RX_LOCKED is not decided
+LOCK_MARGIN = 40
 
 MODES = ("clean", "awgn", "patterns", "full_rate", "backpressure", "reset", "recovery",
          "mode_change")
@@ -334,6 +337,7 @@ def check(options):
         for beat in options.impairment_beat:
             check_recovery(report, model, stimulus_cycles, pairs, out_cycle, out_user, beat)
     if options.mode == "mode_change":
+        check_status(report, model, changes)
         mode = options.first_mode
         for number, change in enumerate(changes):
             following = changes[number + 1] if number + 1 < len(changes) else 1 << 62
@@ -387,6 +391,26 @@ def check_recovery(report, model, stimulus_cycles, pairs, out_cycle, out_user, i
               "host beat of the new lock after %.2f frames, %d flagged host beats before it" % (
                   impairment_beat, impairment, (relocks[0] - impairment) / stc_rx.FRAME_BEATS,
                   (first_clean - impairment) / stc_rx.FRAME_BEATS, flagged_between))
+
+
+def check_status(report, model, changes, path="tb_results.txt"):
+    """STATUS.RX_LOCKED read before and after every mode change. A reading
+    within LOCK_MARGIN cycles of a modelled lock is not decided."""
+    readings = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words and words[0] == "status":
+                readings.append((int(words[1]), int(words[2], 0)))
+    report.check(len(readings) == 2 * len(changes), "%d STATUS readings for %d mode changes" % (
+        len(readings), len(changes)))
+    for cycle, value in readings:
+        if any(abs(cycle - lock["cycle"]) < LOCK_MARGIN for lock in model.locks):
+            continue
+        locked = rx_mode.locked_at(model, cycle)
+        report.check(bool(value & rx_mode.STATUS_RX_LOCKED) == locked,
+                     "STATUS 0x%x read in cycle %d, the model is %slocked" % (
+                         value, cycle, "" if locked else "un"))
 
 
 def check_mode_change(report, model, expected, pairs, out_cycle, out_user, change, following,
