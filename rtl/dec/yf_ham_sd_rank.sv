@@ -8,8 +8,9 @@ module yf_ham_sd_rank
     parameter int unsigned LISTS = 4,
     parameter int unsigned DEPTH = HAM_LRPS
 ) (
-    input  ham_lrp_t [   LISTS-1:0][DEPTH-1:0] i_lists,
-    output ham_lrp_t [HAM_LRPS-1:0]            o_smallest
+    input  ham_lrp_t [   LISTS-1:0][DEPTH-1:0]                  i_lists,
+    output ham_lrp_t [HAM_LRPS-1:0]                             o_smallest,
+    output logic     [HAM_LRPS-1:0][   LISTS-1:0][DEPTH-1:0] o_select
 );
 
   localparam int unsigned ENTRIES = LISTS * DEPTH;
@@ -56,12 +57,16 @@ module yf_ham_sd_rank
   // ===========================================================================
   // Select by rank
   // ===========================================================================
+  // The one-hot select lets the user pick data of its own that goes with an
+  // entry, without decoding the chosen position again.
   always_comb begin
     o_smallest = '0;
+    o_select   = '0;
     for (int k = 0; k < HAM_LRPS; k++) begin
       for (int g = 0; g < LISTS; g++) begin
         for (int i = 0; i <= k && i < DEPTH; i++) begin
-          if (rank[g][i] == RANK_W'(k)) begin
+          o_select[k][g][i] = rank[g][i] == RANK_W'(k);
+          if (o_select[k][g][i]) begin
             o_smallest[k] |= i_lists[g][i];
           end
         end

@@ -88,13 +88,16 @@ module yf_ham_sd_word
     end
   end
 
+  // Only the last rank needs its select.
+  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     yf_ham_sd_rank #(
         .LISTS(GROUP),
         .DEPTH(1)
     ) u_rank (
         .i_lists   (leaf[g]),
-        .o_smallest(group_nxt[g])
+        .o_smallest(group_nxt[g]),
+        .o_select  ()
     );
   end
 
@@ -134,9 +137,11 @@ module yf_ham_sd_word
         .DEPTH(HAM_LRPS)
     ) u_rank (
         .i_lists   (group_r[h*GROUPS_PER_HALF+:GROUPS_PER_HALF]),
-        .o_smallest(half_nxt[h])
+        .o_smallest(half_nxt[h]),
+        .o_select  ()
     );
   end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   ham_lrp_t      [HALVES-1:0][HAM_LRPS-1:0] half_r;
   ham_syndrome_t                            half_syndrome_r;
@@ -155,22 +160,40 @@ module yf_ham_sd_word
   // ===========================================================================
   // Stage 4: L0 to L3, pattern syndromes and flip metrics
   // ===========================================================================
-  ham_lrp_t      [    HAM_LRPS-1:0] lrp;
-  ham_syndrome_t [    HAM_LRPS-1:0] lrp_column;
-  ham_syndrome_t [HAM_PATTERNS-1:0] pattern_syndrome_nxt;
-  ham_metric_t   [HAM_PATTERNS-1:0] pattern_base_nxt;
+  ham_lrp_t      [    HAM_LRPS-1:0]                           lrp;
+  logic          [    HAM_LRPS-1:0][HALVES-1:0][HAM_LRPS-1:0] lrp_select;
+  ham_syndrome_t [      HALVES-1:0][HAM_LRPS-1:0]             half_column;
+  ham_syndrome_t [    HAM_LRPS-1:0]                           lrp_column;
+  ham_syndrome_t [HAM_PATTERNS-1:0]                           pattern_syndrome_nxt;
+  ham_metric_t   [HAM_PATTERNS-1:0]                           pattern_base_nxt;
 
   yf_ham_sd_rank #(
       .LISTS(HALVES),
       .DEPTH(HAM_LRPS)
   ) u_rank_final (
       .i_lists   (half_r),
-      .o_smallest(lrp)
+      .o_smallest(lrp),
+      .o_select  (lrp_select)
   );
 
+  // The columns are looked up beside the rank and chosen by its select, which
+  // keeps the lookup off the path into the pattern syndromes.
   always_comb begin
-    for (int i = 0; i < HAM_LRPS; i++) begin
-      lrp_column[i] = HAM_COLUMNS[lrp[i].position];
+    for (int h = 0; h < HALVES; h++) begin
+      for (int i = 0; i < HAM_LRPS; i++) begin
+        half_column[h][i] = HAM_COLUMNS[half_r[h][i].position];
+      end
+    end
+
+    lrp_column = '0;
+    for (int k = 0; k < HAM_LRPS; k++) begin
+      for (int h = 0; h < HALVES; h++) begin
+        for (int i = 0; i < HAM_LRPS; i++) begin
+          if (lrp_select[k][h][i]) begin
+            lrp_column[k] |= half_column[h][i];
+          end
+        end
+      end
     end
 
     for (int p = 0; p < HAM_PATTERNS; p++) begin
@@ -187,7 +210,6 @@ module yf_ham_sd_word
 
   ham_pos_t      [    HAM_LRPS-1:0] pattern_position_r;
   ham_rel_t      [    HAM_LRPS-1:0] pattern_rel_r;
-  ham_syndrome_t [    HAM_LRPS-1:0] pattern_column_r;
   ham_syndrome_t [HAM_PATTERNS-1:0] pattern_syndrome_r;
   ham_metric_t   [HAM_PATTERNS-1:0] pattern_base_r;
   logic          [       HAM_N-1:0] pattern_hard_r;
@@ -199,7 +221,6 @@ module yf_ham_sd_word
         pattern_position_r[i] <= lrp[i].position;
         pattern_rel_r[i]      <= lrp[i].rel;
       end
-      pattern_column_r   <= lrp_column;
       pattern_syndrome_r <= pattern_syndrome_nxt;
       pattern_base_r     <= pattern_base_nxt;
       pattern_hard_r     <= half_hard_r;
@@ -210,8 +231,10 @@ module yf_ham_sd_word
   // ===========================================================================
   // Stage 5: corrected bit and metric of every pattern
   // ===========================================================================
-  // A syndrome equal to the column of a flipped position undoes that flip,
-  // which takes its reliability off the metric instead of adding it.
+  // A syndrome equal to the column of a flipped L_i toggles it back. The
+  // metric then counts its reliability twice instead of not at all, which is
+  // left so. The word is that of the pattern without bit i, which is lower
+  // and has the right metric, so the pattern never wins.
   logic        [HAM_PATTERNS-1:0] candidate_nxt;
   logic        [HAM_PATTERNS-1:0] toggle_nxt;
   ham_pos_t    [HAM_PATTERNS-1:0] toggle_position_nxt;
@@ -219,7 +242,6 @@ module yf_ham_sd_word
 
   always_comb begin
     logic     hit;
-    logic     undo;
     ham_rel_t toggle_rel;
     for (int p = 0; p < HAM_PATTERNS; p++) begin
       hit                    = 1'b0;
@@ -233,20 +255,9 @@ module yf_ham_sd_word
         end
       end
 
-      undo = 1'b0;
-      for (int i = 0; i < HAM_LRPS; i++) begin
-        if (p[i] && pattern_syndrome_r[p] == pattern_column_r[i]) begin
-          undo = 1'b1;
-        end
-      end
-
       candidate_nxt[p] = hit || (pattern_syndrome_r[p] == '0);
       toggle_nxt[p]    = hit;
-      if (undo) begin
-        metric_nxt[p] = pattern_base_r[p] - HAM_METRIC_W'(toggle_rel);
-      end else begin
-        metric_nxt[p] = pattern_base_r[p] + HAM_METRIC_W'(toggle_rel);
-      end
+      metric_nxt[p]    = pattern_base_r[p] + HAM_METRIC_W'(toggle_rel);
     end
   end
 
@@ -271,36 +282,42 @@ module yf_ham_sd_word
   // ===========================================================================
   // Stage 6: smallest metric, ties to the lowest pattern
   // ===========================================================================
-  typedef struct packed {
-    logic         candidate;
-    ham_metric_t  metric;
-    ham_pattern_t pattern;
-    logic         toggle;
-    ham_pos_t     toggle_position;
-  } choice_t;
-
-  localparam int unsigned LEVELS = HAM_LRPS;
-
-  choice_t [LEVELS:0][HAM_PATTERNS-1:0] choice;
+  // All pairs are compared at once, and the winner is the candidate that
+  // beats every other. A tree of compare and select was too deep for the
+  // clock.
+  logic [HAM_PATTERNS-1:0][HAM_PATTERNS-1:0] beats;
+  logic [HAM_PATTERNS-1:0]                   win;
 
   always_comb begin
-    choice = '0;
     for (int p = 0; p < HAM_PATTERNS; p++) begin
-      choice[0][p].candidate       = metric_candidate_r[p];
-      choice[0][p].metric          = metric_r[p];
-      choice[0][p].pattern         = ham_pattern_t'(p);
-      choice[0][p].toggle          = metric_toggle_r[p];
-      choice[0][p].toggle_position = metric_toggle_position_r[p];
-    end
-
-    for (int level = 0; level < LEVELS; level++) begin
-      for (int n = 0; n < (HAM_PATTERNS >> (level + 1)); n++) begin
-        if (choice[level][2*n].candidate && (!choice[level][2*n+1].candidate
-            || choice[level][2*n].metric <= choice[level][2*n+1].metric)) begin
-          choice[level+1][n] = choice[level][2*n];
+      for (int q = 0; q < HAM_PATTERNS; q++) begin
+        if (q == p) begin
+          beats[p][q] = 1'b1;
+        end else if (p < q) begin
+          beats[p][q] = !metric_candidate_r[q] || metric_r[p] <= metric_r[q];
         end else begin
-          choice[level+1][n] = choice[level][2*n+1];
+          beats[p][q] = !metric_candidate_r[q] || metric_r[p] < metric_r[q];
         end
+      end
+      win[p] = metric_candidate_r[p] && &beats[p];
+    end
+  end
+
+  logic         select_fail_nxt;
+  ham_pattern_t select_pattern_nxt;
+  logic         select_toggle_nxt;
+  ham_pos_t     select_toggle_position_nxt;
+
+  always_comb begin
+    select_fail_nxt            = !(|metric_candidate_r);
+    select_pattern_nxt         = '0;
+    select_toggle_nxt          = 1'b0;
+    select_toggle_position_nxt = '0;
+    for (int p = 0; p < HAM_PATTERNS; p++) begin
+      if (win[p]) begin
+        select_pattern_nxt         |= ham_pattern_t'(p);
+        select_toggle_nxt          |= metric_toggle_r[p];
+        select_toggle_position_nxt |= metric_toggle_position_r[p];
       end
     end
   end
@@ -315,10 +332,10 @@ module yf_ham_sd_word
 
   always_ff @(posedge i_clk) begin
     if (load[5]) begin
-      select_fail_r            <= !choice[LEVELS][0].candidate;
-      select_pattern_r         <= choice[LEVELS][0].candidate ? choice[LEVELS][0].pattern : '0;
-      select_toggle_r          <= choice[LEVELS][0].candidate && choice[LEVELS][0].toggle;
-      select_toggle_position_r <= choice[LEVELS][0].toggle_position;
+      select_fail_r            <= select_fail_nxt;
+      select_pattern_r         <= select_pattern_nxt;
+      select_toggle_r          <= select_toggle_nxt;
+      select_toggle_position_r <= select_toggle_position_nxt;
       select_position_r        <= metric_position_r;
       select_hard_r            <= metric_hard_r;
     end
@@ -383,6 +400,11 @@ module yf_ham_sd_word
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(o_valid && !o_fail) || out_syndrome == '0)
   else $error("yf_ham_sd_word: decided word is no codeword");
+
+  a_one_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !valid_r[4] || $onehot0(win) && (win != '0) == (metric_candidate_r != '0))
+  else $error("yf_ham_sd_word: smallest metric not taken by exactly one pattern");
 
   a_fail_unchanged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
