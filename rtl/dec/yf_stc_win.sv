@@ -131,6 +131,7 @@ module yf_stc_win
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_beat              (i_beat),
+      .i_lock_start        (lock_start),
       .i_row_read          (row_read),
       .i_row_write         (row_write),
       .i_row_write_tiles   (row_write_tiles),

@@ -10,6 +10,7 @@ module yf_stc_win_banks
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_beat,
+    input  logic                                  i_lock_start,
     input  stw_access_t                           i_row_read,
     input  stw_access_t                           i_row_write,
     input  tile_line_t                            i_row_write_tiles,
@@ -108,6 +109,23 @@ module yf_stc_win_banks
         assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat |-> $onehot0(request))
         else $error("yf_stc_win_banks: D bank (%0d, %0d, %0d) has accesses %b in one beat",
                     d, p, s, request);
+
+        // words written in this lock, so that no read finds an older one
+        logic [STW_D_DEPTH-1:0] written_r;
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n || i_lock_start) begin
+            written_r <= '0;
+          end else if (enable && write) begin
+            written_r[addr] <= 1'b1;
+          end
+        end
+
+        a_read_written :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            (enable && !write) |-> written_r[addr])
+        else $error("yf_stc_win_banks: D bank (%0d, %0d, %0d) word %0d read before its write in this lock",
+                    d, p, s, addr);
 `endif
       end
     end
@@ -141,6 +159,22 @@ module yf_stc_win_banks
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  logic [STW_G_DEPTH-1:0] sign_written_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_lock_start) begin
+      sign_written_r <= '0;
+    end else if (i_sign_write.enable) begin
+      sign_written_r[{i_sign_write.block, i_sign_write.index}] <= 1'b1;
+    end
+  end
+
+  a_sign_read_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sign_read.enable |-> sign_written_r[{i_sign_read.block, i_sign_read.index}])
+  else $error("yf_stc_win_banks: G word of block %0d tile row %0d read before its write in this lock",
+              i_sign_read.block, i_sign_read.index);
+
   a_sign_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_sign_write.enable && i_sign_read.enable))

@@ -162,8 +162,16 @@ module yf_stc_win_final
       front            = front_r[tile_block_r[0]][STC_TILE*tile_row_r+i];
       syndrome_fail[i] = (shift_remainder(front, STC_COLUMNS) ^ row_remainder(hard_rows[i])) != '0;
     end
-    row_reject   = reject_r[tile_slot_r][STC_TILE*tile_row_r+:STC_TILE];
-    block_reject = reject_r[tile_next_slot_r][STC_ZERO_ROWS+STC_INFO_W-1:STC_ZERO_ROWS] != '0;
+    row_reject   = '0;
+    block_reject = 1'b0;
+    for (int unsigned s = 0; s < STW_PAIR_SLOTS; s++) begin
+      if (tile_slot_r == 3'(s)) begin
+        row_reject = reject_r[s][STC_TILE*tile_row_r+:STC_TILE];
+      end
+      if (tile_next_slot_r == 3'(s)) begin
+        block_reject = reject_r[s][STC_ZERO_ROWS+STC_INFO_W-1:STC_ZERO_ROWS] != '0;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin

@@ -232,8 +232,13 @@ module yf_stc_win_timing
     end
   end
 
+  // reset with the flags, so that every lock starts from one state
   always_ff @(posedge i_clk) begin
-    if (i_beat && i_complete) begin
+    if (!i_rst_n || i_flush) begin
+      hard_row_r   <= '0;
+      sign_row_r   <= '0;
+      sign_block_r <= '0;
+    end else if (i_beat && i_complete) begin
       hard_row_r   <= i_complete_row;
       sign_row_r   <= i_complete_row;
       sign_block_r <= arrival_block_r;
@@ -360,16 +365,15 @@ module yf_stc_win_timing
   // a decode reads only blocks the arrival has completed and written
   a_decode_behind_arrival :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (issue_now.issue && issue_now.live) |->
-      arrival_lead >= 3'd1 && arrival_lead <= 3'd5 &&
+      !(issue_now.issue && issue_now.live) || (arrival_lead >= 3'd1 && arrival_lead <= 3'd5 &&
       !(hard_pending_r && hard_row_r[7:5] == issue_now.block) &&
-      (hard_row_r[7:5] - issue_now.block) <= 3'd5)
+      3'(hard_row_r[7:5] - issue_now.block) <= 3'd5))
   else $error("yf_stc_win_timing: decode of block %0d overtakes the arrival", issue_now.block);
 
   a_write_behind_arrival :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (row_write_issue.issue && row_write_issue.live) |->
-      row_write_lead >= 3'd1 && row_write_lead <= 3'd5)
+      !(row_write_issue.issue && row_write_issue.live) ||
+      (row_write_lead >= 3'd1 && row_write_lead <= 3'd5))
   else $error("yf_stc_win_timing: row write of block %0d overtakes the arrival",
               row_write_issue.block);
 
@@ -377,44 +381,44 @@ module yf_stc_win_timing
   // of the pair that holds its columns
   a_egress_behind_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      egress_read |-> (egress_lag == 3'(STW_EGRESS_PERIODS) && window_r != '0) ||
-      egress_lag == 3'(STW_EGRESS_PERIODS + 1))
+      !egress_read || ((egress_lag == 3'(STW_EGRESS_PERIODS) && window_r != '0) ||
+      egress_lag == 3'(STW_EGRESS_PERIODS + 1)))
   else $error("yf_stc_win_timing: egress of block %0d overtakes the decodes", egress_block_r);
 
   // the arrival writes a D position and a G buffer only after egress left it
   a_hard_behind_egress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (hard_grant && egress_active_r) |-> hard_lead >= 3'd5)
+      !(hard_grant && egress_active_r) || hard_lead >= 3'd5)
   else $error("yf_stc_win_timing: arrival of block %0d overtakes egress", hard_row_r[7:5]);
 
   a_sign_behind_egress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (sign_grant && egress_active_r) |-> sign_lead >= 3'd5 &&
-      (sign_lead != 3'(STW_SIGN_BLOCKS) || sign_row_r[4:0] < egress_row_r))
+      !(sign_grant && egress_active_r) || (sign_lead >= 3'd5 &&
+      (sign_lead != 3'(STW_SIGN_BLOCKS) || sign_row_r[4:0] < egress_row_r)))
   else $error("yf_stc_win_timing: sign tile row %0d overtakes egress", sign_row_r);
 
   // the five pair windows end before the next period starts
   a_period_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (i_beat && arm_r && running_r) |-> window_r == 3'(STW_PAIRS))
+      !(i_beat && arm_r && running_r) || window_r == 3'(STW_PAIRS))
   else $error("yf_stc_win_timing: period starts inside a pair window");
 
   // egress of a block ends before the next block starts
   a_egress_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      egress_start |-> !egress_active_r)
+      !egress_start || !egress_active_r)
   else $error("yf_stc_win_timing: egress of a block starts before the last one ended");
 
   // a ring half is reused only after its tile row reached D and G
   a_hard_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (i_beat && i_complete) |-> !hard_pending_r || hard_grant)
+      !(i_beat && i_complete) || !hard_pending_r || hard_grant)
   else $error("yf_stc_win_timing: tile row %0d complete before tile row %0d reached D",
               i_complete_row, hard_row_r);
 
   a_sign_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (i_beat && i_complete) |-> !sign_pending_r || sign_grant)
+      !(i_beat && i_complete) || !sign_pending_r || sign_grant)
   else $error("yf_stc_win_timing: tile row %0d complete before tile row %0d reached G",
               i_complete_row, sign_row_r);
 

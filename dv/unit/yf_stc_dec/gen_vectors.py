@@ -16,11 +16,12 @@ stc_dec_stimulus.txt holds one record a line, in stream order:
 
 stc_dec_expected.txt holds one line per tile row hand-over, in order:
 
-  LOCK BEAT BLOCK ROW FIRST ROW_FAIL BLOCK_FAIL ONES ZEROS UNCORRECTABLE INFO
+  LOCK BEAT START END BLOCK ROW FIRST ROW_FAIL BLOCK_FAIL ONES ZEROS UNCORRECTABLE INFO
 
 LOCK counts the locks from 0 and BEAT is the beat of the lock, from its
-first beat, in which the window reads the tile row. BLOCK and ROW name the
-tile row. ROW_FAIL and INFO are hex, most significant first, the others
+first beat, in which the window reads the tile row. START and END are the
+beats of the lock that bring the codewords holding the first and the last
+staircase bit of the tile row. BLOCK and ROW name the tile row. ROW_FAIL and INFO are hex, most significant first, the others
 decimal. The decisions and flags come from the block-level model
 yf_model.stc_dec_rx, the counts from the model's decisions and channel
 signs, and the read beats from the schedule of dv/model/yf_stc_win_check.py.
@@ -185,7 +186,11 @@ class Lock:
             info = np.packbits(info_bits[::-1]).tobytes().hex()
             info = info[len(info) - (TILE * INFO_COLUMNS + 3) // 4:]
             first = int(block % BLOCKS_PER_FRAME == 0 and t == 0)
-            lines.append(f"{self.number} {beat} {block} {t} {first} {flags:04x} {int(block_flag)} "
+            frame, position = divmod(block, BLOCKS_PER_FRAME)
+            start_bit = position * BLOCK_BITS + TILE * COLUMNS * t
+            start = frame * FRAME_BEATS + schedule_check.codeword_beat(start_bit // HAM_K)
+            end = frame * FRAME_BEATS + schedule_check.codeword_beat((start_bit + TILE * COLUMNS - 1) // HAM_K)
+            lines.append(f"{self.number} {beat} {start} {end} {block} {t} {first} {flags:04x} {int(block_flag)} "
                          f"{ones} {zeros} {int(syndrome_fail[rows].sum())} {info}\n")
         return lines
 

@@ -43,6 +43,13 @@ module tb_yf_stc_dec;
   int                                  corrected = 0;
   int                                  errors = 0;
   int                                  expected_fd;
+  longint                              first_min = -1;
+  longint                              first_max = -1;
+  longint                              last_min = -1;
+  longint                              last_max = -1;
+
+  // cycle in which each beat of a lock was driven, keyed by lock and beat
+  longint                              beat_cycle[longint];
   bit                                  stimulus_done = 1'b0;
 
   // lock and lock beat driven in each of the last cycles, -1 for none
@@ -152,6 +159,7 @@ module tb_yf_stc_dec;
         end
         driven_lock <= lock;
         driven_beat <= lock_beat;
+        beat_cycle[longint'(lock) * 1_000_000 + lock_beat] = cycle;
         lock_beat++;
         beats_driven++;
         @(posedge clk);
@@ -200,6 +208,9 @@ module tb_yf_stc_dec;
       int             code;
       int             want_lock;
       int             want_beat;
+      int             start_beat;
+      int             end_beat;
+      longint         latency;
       int             block;
       int             row;
       int             first;
@@ -210,9 +221,10 @@ module tb_yf_stc_dec;
       int             uncorrectable;
       stc_tile_info_t info;
 
-      code = $fscanf(expected_fd, "%d %d %d %d %d %h %d %d %d %d %h", want_lock, want_beat, block,
-                     row, first, row_fail, block_fail, ones, zeros, uncorrectable, info);
-      if (code != 11) begin
+      code = $fscanf(expected_fd, "%d %d %d %d %d %d %d %h %d %d %d %d %h", want_lock, want_beat,
+                     start_beat, end_beat, block, row, first, row_fail, block_fail, ones, zeros,
+                     uncorrectable, info);
+      if (code != 13) begin
         $error("tile row hand-over %0d has no expected line", compared);
         errors++;
       end else begin
@@ -238,6 +250,17 @@ module tb_yf_stc_dec;
           $error("block %0d tile row %0d: %0d information bits differ", block, row,
                  $countones(tile_info ^ info));
           errors++;
+        end
+        // Cycles from the beats of the tile row's first and last bits to its
+        // hand-over. The check runs at the edge after the hand-over cycle.
+        if (beat_cycle.exists(longint'(want_lock) * 1_000_000 + start_beat) &&
+            beat_cycle.exists(longint'(want_lock) * 1_000_000 + end_beat)) begin
+          latency = cycle - 1 - beat_cycle[longint'(want_lock) * 1_000_000 + start_beat];
+          if (first_min < 0 || latency < first_min) first_min = latency;
+          if (latency > first_max) first_max = latency;
+          latency = cycle - 1 - beat_cycle[longint'(want_lock) * 1_000_000 + end_beat];
+          if (last_min < 0 || latency < last_min) last_min = latency;
+          if (latency > last_max) last_max = latency;
         end
         if (row_fail != 0 || block_fail != 0) begin
           flagged_rows++;
@@ -265,6 +288,10 @@ module tb_yf_stc_dec;
 
     $display("compared %0d tile rows (%0d flagged, %0d corrected bits), %0d errors, %0d beats",
              compared, flagged_rows, corrected, errors, beats_driven);
+    $display("beat of the first bit of a tile row to its hand-over: %0d to %0d cycles",
+             first_min, first_max);
+    $display("beat of the last bit of a tile row to its hand-over: %0d to %0d cycles",
+             last_min, last_max);
     if (compared > 0 && errors == 0) begin
       $display("TEST PASSED");
     end else begin
