@@ -67,8 +67,9 @@ which stand for the two zero rows of the interface specification, section
 ``yf_ham_sd`` delivers the decisions of up to eight inner codewords per beat,
 and the window assembles them into tile rows of 16 block rows. A tile row is
 complete, and can be written to D and G, 8 beats after the line beat that
-completes the inner codeword holding its last bit (codeword register,
-``yf_ham_sd`` latency of 6 and the assembly register). Staircase bit ``n`` of a frame is
+completes the inner codeword holding its last bit. The beat is counted from
+the codeword register of ``yf_stc_dec``, and ``yf_ham_sd`` (6 beats), its
+output register and the assembly register follow. Staircase bit ``n`` of a frame is
 bit ``n mod 119`` of inner codeword ``floor(n/119)``, and inner codeword
 ``w`` is complete in frame beat ``floor((128w + 255)/992)``. The channel
 signs follow the decisions through a delay line as long as ``yf_ham_sd``.
@@ -298,21 +299,30 @@ written in parallel.
 =============================  ===============================  ==========
 Registers                      Size                             Bits
 =============================  ===============================  ==========
+Sign delay                     6 beats of 8 x 128 signs, slot   6,288
+                               valid bits and word index
+Codeword output register       8 x 119 decisions and signs,     2,074
+                               parity and pad counts per slot
 Arrival tile rows              2 tile rows of decisions and 2   32,640
                                of signs
-Sign delay                     6 beats of 8 x 119 signs         5,712
+Parity and pad counts          2 x 16 bits for each of 8        256
+                               block positions
 Read registers                 tile row and tile column         16,384
 Carry columns                  2 columns of 512                 1,024
-Result registers               16 words, fail and count         16,400
+Result registers               16 words                         16,352
 Column hold                    14 columns of 512                7,168
 Column write register          one tile column                  8,192
 Reject flags                   6 pairs of 512 components        3,072
 Final syndrome accumulators    2 sets of 512 x 32               32,768
+Egress read stages             D and G tile row, checked tile   32,059
+                               row, hand-over registers
 Egress tile rows               3 tile rows of information bits  22,944
 =============================  ===============================  ==========
 
 The decoder input registers are the first stage of ``yf_bch_hd_stc``. The
-egress tile rows may be placed in ``yf_egress``.
+reject flags are written from the decoder outputs in the beat of the result
+registers, so the result registers hold the words alone. The egress tile
+rows of the table are placed in ``yf_egress``.
 
 5.3 Parameters
 --------------
@@ -393,11 +403,19 @@ itself is not changed.
 
 A flush (loss of lock, loss of signal, a mode change or
 ``CTRL.RX_SOFT_RESET``) clears the valid pipeline of ``yf_ham_sd``, the sign
-delay, the arrival tile rows, the valid bits of the read, result, hold and
-write registers, the reject flags, the syndrome accumulators, the block
+delay, the fill pointer and waiting tile rows of the arrival, the issue
+pipeline that drives the read, result, hold and write registers, the block
 counters and the valid pipelines of ``yf_bch_hd_stc``. Every access that
 has not yet taken place is cancelled, writes in flight included. RAM
 contents are not cleared.
+
+The three egress read stages run in every cycle and are not cleared, so a
+tile row read before the flush is handed over in its fixed cycle, up to 4
+cycles after ``i_flush``. They still need the reject flags and the
+syndrome accumulators, which are therefore cleared in the first beat of the
+next lock rather than by the flush. A lock cannot start earlier than the
+cycle after the flush, and its first beat reaches the window one cycle
+later again, after the last hand-over of the old lock has read them.
 
 ``yf_ham_sd`` must be cleared because a lock switch (a loss and a lock in
 one cycle, interface specification section 9.2) would otherwise leave up to
@@ -629,3 +647,76 @@ a flush, or timing closure. It proves the schedule of this document.
 ``make schedule`` runs it with ``--self-test`` after the braided checker, on
 two workers. Run alone with ``--self-test`` it took 37 to 45 s of wall time
 on a shared machine.
+
+12. RTL
+=======
+
+12.1 Modules
+------------
+
+The window is built from the modules given in the following table. The
+modules count positions with counters and hold no divide or modulo
+operator on a run-time value.
+
+========================  ==================================================================
+Module                    Content
+========================  ==================================================================
+``yf_stc_dec``            codeword register, lock, ``yf_ham_sd`` and the window
+``yf_stc_win``            window top
+``yf_stc_win_pkg``        constants, issue and access records, tile rotation, remainders
+``yf_stc_win_arrival``    sign delay, codeword output register, assembly ring and fill
+                          pointer, parity and pad counts per block position
+``yf_stc_win_timing``     periods, windows, issue pipeline, bank classes, waiting tile
+                          rows, arrival and egress slots, pointer assertions
+``yf_stc_win_banks``      128 D banks and 32 G banks with their access select and the
+                          rotation of the written tile lines
+``yf_stc_win_decode``     read registers, rotation, carry columns, 16 ``yf_bch_hd_stc``,
+                          known-zero reject, result, column hold and column write registers
+``yf_stc_win_final``      reject flags, egress read stages, syndrome accumulators, flags,
+                          counts and hand-over registers
+========================  ==================================================================
+
+The D banks fall in four classes of 32 by block parity and tile row parity.
+A row stream of the decodes takes one class and a column stream half of
+both classes of its block parity, so the free banks of section 4.3 are
+found from a four-bit vector of busy classes. The assembly ring holds two
+tile rows and places the codewords of a beat at the fill pointer, which is
+staircase bit ``n mod 16320`` of the frame, so a tile row lies at a fixed
+position in its half.
+
+12.2 Hand-over and latency
+--------------------------
+
+The window counts its beats in the cycles after a frame beat at the inputs
+of ``yf_stc_dec``, so a window beat is the cycle of the codeword register.
+A tile row is handed over 4 cycles after the cycle of its egress read
+(D and G read, tile stage, check stage, hand-over registers), whatever the
+gaps. The unit tests compare the beat of every egress read with the
+schedule of section 4, and every tile row with the block-level model.
+
+The latency of the window from the cycle of the frame beat at the inputs
+of ``yf_stc_dec`` that brings the first bit of a tile row to the cycle of
+its hand-over is given in the following table, with the line valid in
+every cycle, measured by ``make test ONLY=stc_dec_awgn``.
+
+===============================  ==================
+Measure                          Cycles
+===============================  ==================
+First bit of a tile row          1738 to 1769
+Last bit of a tile row           1729 to 1760
+===============================  ==================
+
+12.3 Pointer proof
+------------------
+
+``formal/stc_win`` proves the pointer assertions of
+``yf_stc_win_timing`` without a bound. The harness drives the tile row
+completions of the frame positions, lets reset, flush and relock happen in
+any cycle, and states the period, window, arrival and egress state as
+functions of the frame beat, with the egress read beats of the checker of
+section 11.2 (``--egress-table``). The properties are that a decode touches
+only blocks the arrival has completed and written, that egress reads a
+block only after its last decode and the last decode of the next pair, that
+the arrival reuses a D position or a G buffer only after egress has left
+it, and that a waiting tile row reaches D and G before its ring half is
+reused. ``make formal`` runs it, by induction of depth 24.
