@@ -459,17 +459,16 @@ module yf_brd_win_lane
   // The entry addresses are taken with the read of the decode and follow it
   // beat by beat to the write, because the write falls in slot s + 4 or s + 5.
   localparam int unsigned DECISION_TAP = WIN_SOFT_CAPTURE + WIN_BATCHES - 1;
-  localparam int unsigned ENTRY_W = $clog2(WIN_DECISION_ENTRIES);
 
-  typedef logic [BRD_COLUMNS-1:0][ENTRY_W-1:0] entry_row_t;
+  typedef logic [BRD_COLUMNS-1:0][WIN_DECISION_ENTRY_W-1:0] entry_row_t;
 
-  bit_block_t [BRD_COLUMNS-1:0][WIN_DECISION_ENTRIES-1:0] decision_r;
-  entry_row_t [ DECISION_TAP:1]                           entry_r;
-  entry_row_t                                             entry_read;
+  bit_block_t [WIN_DECISION_ENTRIES-1:0] decision_entries;
+  entry_row_t [          DECISION_TAP:1] entry_r;
+  entry_row_t                            entry_read;
 
   always_comb begin
     for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-      entry_read[c] = ENTRY_W'(i_pos.decision_write[c].addr);
+      entry_read[c] = WIN_DECISION_ENTRY_W'(i_pos.decision_write[c].addr);
     end
   end
 
@@ -479,17 +478,24 @@ module yf_brd_win_lane
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_time.flush) begin
-      for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
-        decision_r[c] <= '0;
-      end
-    end else if (beat && decision_valid) begin
-      for (int unsigned c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin
-        decision_r[c][entry_r[DECISION_TAP][c]] <= decision[c];
+  // one entry per row of the column's ring
+  for (genvar c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin : g_decision
+    bit_block_t [decision_rows(c)-1:0] column_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_time.flush) begin
+        column_r <= '0;
+      end else if (beat && decision_valid) begin
+        column_r[entry_r[DECISION_TAP][c]] <= decision[c];
       end
     end
+
+    assign decision_entries[decision_base(c)+:decision_rows(c)] = column_r;
   end
+
+  // stage 4 converts columns 0 to 2 itself
+  logic unused_low_decisions;
+  assign unused_low_decisions = ^decision[WIN_FIRST_H_COLUMN-1:0];
 
   // ===========================================================================
   // Hard stage inputs
@@ -537,7 +543,7 @@ module yf_brd_win_lane
       .i_back_ext    (convert_back),
       .i_front_ext   (convert_front),
       .i_front       (stage4_front),
-      .i_decision    (decision_r),
+      .i_decision    (decision_entries),
       .i_decision_pos(i_pos.decision_read),
       .i_merge       (merge_word[0]),
       .o_engine_valid(o_hard_valid[0]),

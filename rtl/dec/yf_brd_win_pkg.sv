@@ -13,7 +13,7 @@ package yf_brd_win_pkg;
   localparam int unsigned WIN_BACK_ROWS = 18;
   localparam int unsigned WIN_FRONT_ROWS = 38;
   localparam int unsigned WIN_HARD_ROWS = 42;
-  localparam int unsigned WIN_SIGN_ROWS = 58;
+  localparam int unsigned WIN_SIGN_ROWS = 57;
   localparam int unsigned WIN_DECISION_DEPTH_BASE = 4;  // H ring of column C is 2C - 4 rows
 
   localparam int unsigned WIN_PAIR = 2;  // banks of a paired array
@@ -21,7 +21,7 @@ package yf_brd_win_pkg;
   localparam int unsigned WIN_BACK_DEPTH = (SOFT_STAGES * WIN_BACK_ROWS) / WIN_PAIR;  // 27
   localparam int unsigned WIN_FRONT_DEPTH = WIN_FRONT_ROWS;  // 38
   localparam int unsigned WIN_HARD_DEPTH = WIN_HARD_ROWS / WIN_PAIR;  // 21
-  localparam int unsigned WIN_SIGN_DEPTH = WIN_SIGN_ROWS;  // 58
+  localparam int unsigned WIN_SIGN_DEPTH = WIN_SIGN_ROWS;  // 57
   localparam int unsigned WIN_ADDR_W = 6;
 
   // ===========================================================================
@@ -130,8 +130,17 @@ package yf_brd_win_pkg;
 
   typedef ring_pos_t [BRD_COLUMNS-1:0] ring_row_t;
 
-  // H entries of one column, the longest ring
-  localparam int unsigned WIN_DECISION_ENTRIES = 2 * (BRD_COLUMNS - 1) - WIN_DECISION_DEPTH_BASE;
+  // first H entry of a column, columns from WIN_FIRST_H_COLUMN packed in order
+  function automatic int unsigned decision_base(int unsigned column);
+    int unsigned base = 0;
+    for (int unsigned c = WIN_FIRST_H_COLUMN; c < column; c++) begin
+      base += decision_rows(c);
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned WIN_DECISION_ENTRIES = decision_base(BRD_COLUMNS);  // 30
+  localparam int unsigned WIN_DECISION_ENTRY_W = $clog2(decision_rows(BRD_COLUMNS - 1));
 
   // every agent's position in the current slot
   typedef struct packed {

@@ -6,30 +6,30 @@ module yf_brd_win_stage4
   import yf_pkg::*;
   import yf_brd_win_pkg::*;
 (
-    input  logic                                                              i_clk,
-    input  logic                                                              i_rst_n,
-    input  logic                                                              i_beat,
-    input  logic                                                              i_flush,
-    input  logic           [        WIN_TRIP_W-1:0]                           i_trip,
-    input  logic           [        WIN_TRIP_W-1:0]                           i_trip_set,
-    input  logic                                                              i_write_set,
-    input  llr_block_t     [WIN_FIRST_H_COLUMN-1:0]                           i_llr,
-    input  ext_block_t     [WIN_FIRST_H_COLUMN-1:0]                           i_back_ext,
-    input  ext_block_t     [WIN_FIRST_H_COLUMN-1:0]                           i_front_ext,
-    input  bit_block_t     [       BRD_COLUMNS-1:0]                           i_front,
-    input  bit_block_t     [       BRD_COLUMNS-1:0][WIN_DECISION_ENTRIES-1:0] i_decision,
-    input  ring_row_t                                                         i_decision_pos,
-    input  bit_block_t                                                        i_merge,
-    output logic                                                              o_engine_valid,
-    output bit_component_t [       WIN_ENGINES-1:0]                           o_engine_word,
-    input  logic           [       WIN_ENGINES-1:0]                           i_engine_valid,
-    input  bit_component_t [       WIN_ENGINES-1:0]                           i_engine_word,
-    input  bit_component_t [       WIN_ENGINES-1:0]                           i_engine_mask,
-    input  logic           [       WIN_ENGINES-1:0]                           i_engine_fail,
-    output bit_block_t     [       BRD_COLUMNS-1:0]                           o_back_write,
-    output bit_block_t     [       BRD_COLUMNS-1:0]                           o_sign_write,
-    output bit_block_t     [       BRD_COLUMNS-1:0]                           o_front_write,
-    output logic           [   WIN_RESULT_SETS-1:0]                           o_fail
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_beat,
+    input  logic                                      i_flush,
+    input  logic           [          WIN_TRIP_W-1:0] i_trip,
+    input  logic           [          WIN_TRIP_W-1:0] i_trip_set,
+    input  logic                                      i_write_set,
+    input  llr_block_t     [  WIN_FIRST_H_COLUMN-1:0] i_llr,
+    input  ext_block_t     [  WIN_FIRST_H_COLUMN-1:0] i_back_ext,
+    input  ext_block_t     [  WIN_FIRST_H_COLUMN-1:0] i_front_ext,
+    input  bit_block_t     [         BRD_COLUMNS-1:0] i_front,
+    input  bit_block_t     [WIN_DECISION_ENTRIES-1:0] i_decision,
+    input  ring_row_t                                 i_decision_pos,
+    input  bit_block_t                                i_merge,
+    output logic                                      o_engine_valid,
+    output bit_component_t [         WIN_ENGINES-1:0] o_engine_word,
+    input  logic           [         WIN_ENGINES-1:0] i_engine_valid,
+    input  bit_component_t [         WIN_ENGINES-1:0] i_engine_word,
+    input  bit_component_t [         WIN_ENGINES-1:0] i_engine_mask,
+    input  logic           [         WIN_ENGINES-1:0] i_engine_fail,
+    output bit_block_t     [         BRD_COLUMNS-1:0] o_back_write,
+    output bit_block_t     [         BRD_COLUMNS-1:0] o_sign_write,
+    output bit_block_t     [         BRD_COLUMNS-1:0] o_front_write,
+    output logic           [     WIN_RESULT_SETS-1:0] o_fail
 );
 
   localparam int unsigned SUM_W = LLR_W + 2;
@@ -51,14 +51,26 @@ module yf_brd_win_stage4
 
   // H entries of the decode, loaded with the input registers in the beat
   // after the read, so that the next decode cannot move them before batch 3
-  logic [BRD_COLUMNS-1:0][WIN_ADDR_W-1:0] decision_addr_r;
+  logic [BRD_COLUMNS-1:WIN_FIRST_H_COLUMN][WIN_ADDR_W-1:0] decision_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (i_beat && i_trip[WIN_LOAD]) begin
-      for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
+      for (int unsigned c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin
         decision_addr_r[c] <= i_decision_pos[c].addr;
       end
     end
+  end
+
+  // H select of each column
+  bit_block_t [BRD_COLUMNS-1:WIN_FIRST_H_COLUMN] decision_back;
+
+  for (genvar c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin : g_decision
+    localparam int unsigned ROWS = decision_rows(c);
+
+    bit_block_t [ROWS-1:0] column;
+
+    assign column           = i_decision[decision_base(c)+:ROWS];
+    assign decision_back[c] = column[decision_addr_r[c]];
   end
 
   // ===========================================================================
@@ -79,7 +91,7 @@ module yf_brd_win_stage4
       end
     end
     for (int unsigned c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin
-      back[c] = i_decision[c][decision_addr_r[c]];
+      back[c] = decision_back[c];
     end
   end
 
