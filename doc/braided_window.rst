@@ -121,7 +121,10 @@ H      registers of ``C``       ``R mod (2C - 4)``
 
 The RTL keeps each ring position as a counter per agent, so no divide or
 modulo operator is needed. ``R`` restarts at 0 at every lock (section 8), so
-ring positions follow the row number of the current lock.
+ring positions follow the row number of the current lock. The assertions of
+``yf_brd_win_rings`` check that every agent keeps the distance of its row
+offset from the reference agent of its ring. They run in every simulation of
+the window, and ``make formal`` proves them across resets and flushes.
 
 3.3 Why no bank is hit twice
 ----------------------------

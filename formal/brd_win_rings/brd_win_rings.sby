@@ -8,7 +8,9 @@
 # rings: every ring counter stays in its ring, its history lead only counts
 #   down and its history rows sit at their ring positions, and every agent
 #   keeps the distance of its row offset from the reference agent of its
-#   ring, across resets and flushes. Unbounded proof by induction of depth 2.
+#   ring, across resets and flushes. The properties are the assertions of
+#   yf_brd_win_ring and yf_brd_win_rings. Unbounded proof by induction of
+#   depth 2.
 # Each task removes the assertions of the other.
 
 [tasks]
@@ -27,7 +29,7 @@ rings: smtbmc yices
 read_slang -U SYNTHESIS -D FORMAL --top brd_win_rings yf_pkg.sv yf_brd_win_pkg.sv yf_brd_win_ring.sv yf_brd_win_agent.sv yf_brd_win_rings.sv yf_brd_win_timing.sv brd_win_rings.sv
 prep -top brd_win_rings
 timing: select -set keep brd_win_rings/u_timing.*
-rings: select -set keep brd_win_rings/u_rings.* brd_win_rings/u_rings.*.* brd_win_rings/u_rings.*.*.* brd_win_rings/u_rings.*.*.*.* brd_win_rings/a_* brd_win_rings/g_*.* brd_win_rings/g_*.*.* brd_win_rings/g_*.*.*.*
+rings: select -set keep brd_win_rings/u_rings.* brd_win_rings/u_rings.*.* brd_win_rings/u_rings.*.*.* brd_win_rings/u_rings.*.*.*.*
 chformal -assert -remove brd_win_rings/t:$check @keep %d
 
 [files]
