@@ -10,7 +10,7 @@ SYNTH_TOP   ?= $(TOP)
 SYNTH_FILES ?= $(FILELIST)
 SYNTH_RESET ?= i_rst_n
 SYNTH_BUILD ?= build/synth
-SYNTH_DIR    = $(SYNTH_BUILD)/$(SYNTH_TOP)
+SYNTH_DIR   ?= $(SYNTH_BUILD)/$(SYNTH_TOP)
 
 # The top has its own port budgets. A unit alone takes the unit constraints.
 SYNTH_SDC ?= $(if $(filter yf_top,$(SYNTH_TOP)),syn/yf_top.sdc,syn/yf_unit.sdc)
@@ -29,6 +29,12 @@ SYNTH_SKIP ?= rtl/common/macros/yf_macros.f
 SYNTH_THREADS ?= 4
 SYNTH_PIN_TREES ?= 8
 SYNTH_TIMEOUT ?= 2400
+
+# Every synthesis and timing process runs with its address space capped at
+# 10 GiB, so that a run that grows too far fails on its own rather than
+# starving the other jobs of the machine.
+SYNTH_MEMORY ?= 10737418240
+SYNTH_LIMIT   = prlimit --as=$(SYNTH_MEMORY) timeout $(SYNTH_TIMEOUT)
 
 # =============================================================================
 # Libraries
@@ -68,9 +74,33 @@ SYNTH_BOXES ?=
 SYNTH_MODEL ?= 1
 
 # Units whose timing model cannot be written stand as black boxes without
-# one. Synthesis budgets their pins, and OpenSTA leaves paths through them
-# untimed (its warning 198).
+# one (SYNTH_BUDGET). OpenSTA's timing model takes one timing of the whole
+# netlist per input pin, which a unit with thousands of input bits and
+# hundreds of thousands of cells does not finish in hours. Such a box is
+# timed as a cell of its pins alone, a stub that OpenSTA writes from the port
+# declarations of its netlist, and its pins get the budgets of the unit
+# constraints in reverse: an input is due, and an output valid, at 0.6 of the
+# period, because the unit was timed with 0.4 of the period outside each of
+# its ports. A path through such a box is thus checked in two halves, each
+# against its own budget.
 SYNTH_BUDGET ?=
+SYNTH_BUDGET_SHARE := 0.4
+
+# Modules kept whole in a run (SYNTH_KEEP) are built once each, whatever
+# their number of instances. synth-time times each of them alone from the
+# netlist of the run, with the unit constraints, into parts/<module>/. The
+# run itself is then timed on its shell, the netlist without the bodies of
+# the kept modules, which stand there as budgeted boxes.
+SYNTH_KEEP ?=
+
+# With SYNTH_KEPT_TIMING=0, synth-time times the shell again without timing
+# the kept modules anew.
+SYNTH_KEPT_TIMING ?= 1
+
+# The netlist that synth-time times, and whether the run has reports of
+# synthesis (a kept module has the reports of its parent only).
+SYNTH_NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
+SYNTH_GATES   ?= 1
 
 # Corners that synth-time times; a run that a lack of memory stopped at one
 # corner can be finished at the other.
@@ -93,49 +123,66 @@ $(SYNTH_LIB_OUT)/%.lib:
 	fi
 	@mv $@.part $@
 
+# The netlist timed by OpenSTA: the shell of a run with kept modules.
+SYNTH_TIMED = $(if $(strip $(SYNTH_KEEP)),$(SYNTH_DIR)/modules/$(SYNTH_TOP).v,$(SYNTH_NETLIST))
+
 # =============================================================================
 # Units
 # =============================================================================
 # Each unit alone reads the package and the common cells ahead of its own
-# list, which holds only its sources.
+# list, which holds only its sources. SYNTH_SOURCE names the folder that
+# holds rtl/, such as an export of one commit.
+SYNTH_SOURCE ?= $(CURDIR)
 SYNTH_UNITS := \
   yf_txfrm:rtl/tx/yf_txfrm.f \
   yf_brd_enc:rtl/tx/yf_brd_enc.f \
+  yf_stc_enc:rtl/tx/yf_stc_enc.f \
   yf_ingress:rtl/tx/yf_ingress.f \
   yf_regs:rtl/regs/yf_regs.f \
   yf_rxfrm:rtl/rx/yf_rxfrm.f \
   yf_egress:rtl/rx/yf_egress.f
 
+# The staircase receive units are not in the top yet and are run apart by
+# make synth-stc-units. synth-table lists them as not run until they are.
+SYNTH_STC_UNITS := \
+  yf_ham_sd:rtl/dec/yf_ham_sd.f \
+  yf_bch_hd_stc:rtl/dec/yf_bch_hd_stc.f \
+  yf_stc_win:rtl/dec/yf_stc_win.f
+
 # The decoder parts that the top takes as boxes, each built once from the
-# whole list. The engines repeat 24 and 16 times and the window lane twice.
-# The model of the lane (1.8 million cells) took OpenSTA over 9 GB and was
-# stopped for lack of memory, so the lane stands as a black box.
+# whole list. The engines repeat 24 and 16 times and stand in the top as
+# cells of their timing models. The window lane repeats twice and stands as
+# a budgeted box. It keeps its stages whole, so that each distinct stage is
+# built and timed once and the lane is timed on its shell.
 SYNTH_PARTS        := yf_siso yf_bch_hd_word
 SYNTH_BUDGET_PARTS := yf_brd_win_lane
+SYNTH_KEEP_yf_brd_win_lane := yf_brd_win_soft yf_brd_win_stage4 yf_brd_win_hard
 
 # =============================================================================
 # One run
 # =============================================================================
-.PHONY: synth synth-one synth-time synth-models synth-summary synth-total synth-units
+.PHONY: synth synth-one synth-time synth-kept synth-models synth-summary synth-total synth-units \
+        synth-stc-units synth-table
 
 # synth-time times a netlist again without building it anew.
 synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
-	@for tool in $(SYNTH_TOOL) sta timeout; do \
+	@for tool in $(SYNTH_TOOL) sta timeout prlimit; do \
 	  command -v $$tool > /dev/null || { echo "synth: $$tool not found"; exit 1; }; done
 	@for file in $(SYNTH_FILES) $(SYNTH_SDC) tools/synth.tcl $(SYNTH_MACRO_LIBS) \
 	             $(call SYNTH_BOX_LIBS,ss); do \
 	  test -f $$file || { echo "synth: missing $$file"; exit 1; }; done
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	@echo "synth: $(SYNTH_TOP) from $(SYNTH_FILES) with $(SYNTH_SDC)$(if $(SYNTH_BOXES), and boxes $(SYNTH_BOXES))"
+	@echo "synth: $(SYNTH_TOP) from $(SYNTH_FILES) with $(SYNTH_SDC)$(if $(SYNTH_BOXES), and boxes $(SYNTH_BOXES))$(if $(SYNTH_KEEP), keeping $(SYNTH_KEEP))"
 
 	@# Synthesis at the slow corner
 	@status=0; \
-	timeout $(SYNTH_TIMEOUT) $(SYNTH_TOOL) tools/synth.tcl top=$(SYNTH_TOP) \
+	$(SYNTH_LIMIT) $(SYNTH_TOOL) tools/synth.tcl top=$(SYNTH_TOP) \
 	  files=$(SYNTH_FILES) sdc=$(SYNTH_SDC) out=$(SYNTH_DIR) \
 	  period=$(SYNTH_PERIOD) reset=$(SYNTH_RESET) threads=$(SYNTH_THREADS) \
 	  libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))" \
-	  macros="$(SYNTH_MACRO_LIBS) $(call SYNTH_BOX_LIBS,ss)" skip="$(SYNTH_SKIP)" pin_trees=$(SYNTH_PIN_TREES) blackboxes="$(SYNTH_BUDGET)" \
+	  macros="$(SYNTH_MACRO_LIBS) $(call SYNTH_BOX_LIBS,ss)" skip="$(SYNTH_SKIP)" pin_trees=$(SYNTH_PIN_TREES) \
+	  blackboxes="$(SYNTH_BUDGET)" keep="$(SYNTH_KEEP)" \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || status=$$?; \
 	if (( status == 124 )); then \
 	  echo "synth: FAILED, stopped after $(SYNTH_TIMEOUT) s ($(SYNTH_DIR)/synth.log)"; exit 1; fi; \
@@ -146,43 +193,115 @@ synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	@$(MAKE) --no-print-directory synth-time
 
 synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
-	@for file in $(SYNTH_DIR)/$(SYNTH_TOP).v $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/synth.log \
-	             $(SYNTH_SDC) $(call SYNTH_BOX_LIBS,ss) $(call SYNTH_BOX_LIBS,ff); do \
+	@for file in $(SYNTH_NETLIST) $(SYNTH_SDC) tools/sta_figures.tcl \
+	             $(call SYNTH_BOX_LIBS,ss) $(call SYNTH_BOX_LIBS,ff) \
+	             $(if $(filter 1,$(SYNTH_GATES)),$(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/synth.log); do \
 	  test -f $$file || { echo "synth: missing $$file"; exit 1; }; done
+	@mkdir -p $(SYNTH_DIR)
+	@if [[ -n "$(strip $(SYNTH_KEEP))" ]] && (( $(SYNTH_KEPT_TIMING) )); then \
+	  $(MAKE) --no-print-directory synth-kept; fi
+	@if [[ -n "$(strip $(SYNTH_KEEP))" ]]; then \
+	  test -s $(SYNTH_TIMED) || { echo "synth: missing $(SYNTH_TIMED)"; exit 1; }; fi
 
-	@# Setup and hold at both corners on the netlist, and a timing model of
-	@# the netlist at each corner for a run that takes it as a box
+	@# Stubs of the budgeted boxes, from the port declarations of their
+	@# netlists: the kept modules of this run and the units of SYNTH_BUDGET
+	@rm -rf $(SYNTH_DIR)/stubs; mkdir -p $(SYNTH_DIR)/stubs; \
+	sources=""; \
+	if [[ -n "$(strip $(SYNTH_KEEP))" ]]; then \
+	  for file in $(SYNTH_DIR)/modules/*.v; do \
+	    [[ $$(basename $$file .v) == $(SYNTH_TOP) ]] || sources="$$sources $$(basename $$file .v):$$file"; done; fi; \
+	for box in $(SYNTH_BUDGET); do \
+	  file=$(SYNTH_BUILD)/$$box/modules/$$box.v; test -f $$file || file=$(SYNTH_BUILD)/$$box/$$box.v; \
+	  test -f $$file || { echo "synth: missing the netlist of $$box ($$file)"; exit 1; }; \
+	  sources="$$sources $$box:$$file"; done; \
+	for pair in $$sources; do \
+	  module=$${pair%%:*}; stub=$(SYNTH_DIR)/stubs/$$module; \
+	  awk -v name=$$module '$$1 == "module" { n = $$2; sub(/\(.*$$/, "", n); inside = (n == name); header = inside } \
+	       inside && header { print; if ($$0 ~ /\);[[:space:]]*$$/) header = 0; next } \
+	       inside && $$1 ~ /^(input|output|inout)$$/ { print } \
+	       inside && $$1 == "endmodule" { print; inside = 0 }' $${pair#*:} > $$stub.v; \
+	  grep -qE '^[[:space:]]*(input|output)' $$stub.v || { echo "synth: FAILED, no ports of $$module in $${pair#*:}"; exit 1; }; \
+	  printf '%s\n' "read_liberty $(call SYNTH_PLAIN,$(filter %INVBUF%,$(SYNTH_LIBS_SS)))" \
+	    "read_verilog $$stub.v" "link_design $$module" \
+	    "write_timing_model -library_name $${module}_pins $$stub.lib" "exit" > $$stub.tcl; \
+	  $(SYNTH_LIMIT) sta -no_init -no_splash -exit $$stub.tcl > $$stub.rpt 2>&1 \
+	    || { cat $$stub.rpt; echo "synth: FAILED, no stub of $$module"; exit 1; }; \
+	  test -s $$stub.lib || { echo "synth: FAILED, no stub of $$module"; exit 1; }; \
+	  ! grep -E '^(Error|Warning)' $$stub.rpt | grep -v '^Warning 1212:' \
+	    || { echo "synth: FAILED, stub of $$module ($$stub.rpt)"; exit 1; }; \
+	done
+
+	@# Setup and hold at both corners on the netlist, its figures, and a
+	@# timing model of the netlist at each corner for a run that takes it as
+	@# a box
 	@for corner in $(SYNTH_CORNERS); do \
 	  status=0; \
 	  if [[ $$corner == ss ]]; then libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(call SYNTH_BOX_LIBS,ss)"; \
 	  else libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_FF)) $(call SYNTH_BOX_LIBS,ff)"; fi; \
-	  { for lib in $$libs $(SYNTH_MACRO_LIBS); do echo "read_liberty $$lib"; done; \
-	    echo "read_verilog $(SYNTH_DIR)/$(SYNTH_TOP).v"; \
+	  stubs=$$(ls $(SYNTH_DIR)/stubs/*.lib 2>/dev/null || true); \
+	  { for lib in $$libs $(SYNTH_MACRO_LIBS) $$stubs; do echo "read_liberty $$lib"; done; \
+	    for file in $(SYNTH_TIMED); do echo "read_verilog $$file"; done; \
 	    echo "link_design $(SYNTH_TOP)"; \
 	    echo "read_sdc $(SYNTH_SDC)"; \
+	    echo "set budget_cells {$$(for stub in $$stubs; do basename $$stub .lib; done | tr '\n' ' ')}"; \
+	    echo "set budget_share $(SYNTH_BUDGET_SHARE)"; \
+	    echo "set budget_skip {i_clk}"; \
+	    echo "source tools/sta_budget.tcl"; \
 	    echo "report_checks -path_delay max -group_path_count 5 -digits 1"; \
 	    echo "report_checks -path_delay min -group_path_count 5 -digits 1"; \
 	    echo "report_worst_slack -max -digits 1"; \
 	    echo "report_tns -max -digits 1"; \
 	    echo "report_worst_slack -min -digits 1"; \
 	    echo "report_tns -min -digits 1"; \
+	    echo "set macro_cells {$(SYNTH_MACROS)}"; \
+	    echo "source tools/sta_figures.tcl"; \
 	    if (( $(SYNTH_MODEL) )); then \
 	      echo "write_timing_model -library_name $(SYNTH_TOP)_$$corner $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib"; fi; \
 	    echo "exit"; } > $(SYNTH_DIR)/sta_$$corner.tcl; \
-	  timeout $(SYNTH_TIMEOUT) sta -no_init -no_splash -exit $(SYNTH_DIR)/sta_$$corner.tcl \
+	  $(SYNTH_LIMIT) sta -no_init -no_splash -exit $(SYNTH_DIR)/sta_$$corner.tcl \
 	    > $(SYNTH_DIR)/sta_$$corner.rpt 2>&1 || status=$$?; \
 	  if (( status != 0 )); then \
 	    tail -20 $(SYNTH_DIR)/sta_$$corner.rpt; \
-	    echo "synth: FAILED, timing at $$corner with exit status $$status"; exit 1; fi; \
-	  if grep -E '^(Error|Warning)' $(SYNTH_DIR)/sta_$$corner.rpt | grep -v '^Warning 1212:' \
-	     | grep -vE '^Warning 198: .* module ($(subst $(eval) ,|,$(strip $(SYNTH_BUDGET) -))) not found'; then \
-	    echo "synth: FAILED, timing at $$corner ($(SYNTH_DIR)/sta_$$corner.rpt)"; exit 1; fi; \
+	    echo "synth: FAILED, timing of $(SYNTH_TOP) at $$corner with exit status $$status"; exit 1; fi; \
+	  if grep -E '^(Error|Warning)' $(SYNTH_DIR)/sta_$$corner.rpt | grep -v '^Warning 1212:'; then \
+	    echo "synth: FAILED, timing of $(SYNTH_TOP) at $$corner ($(SYNTH_DIR)/sta_$$corner.rpt)"; exit 1; fi; \
 	  if (( $(SYNTH_MODEL) )) && ! test -s $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib; then \
-	    echo "synth: FAILED, no timing model at $$corner"; exit 1; fi; \
+	    echo "synth: FAILED, no timing model of $(SYNTH_TOP) at $$corner"; exit 1; fi; \
 	done
 
 	@if (( $(SYNTH_MODEL) )); then $(MAKE) --no-print-directory synth-models; fi
 	@$(MAKE) --no-print-directory synth-summary
+
+# Each kept module is timed alone, and the run then on its shell, the top
+# module without the bodies of the kept ones. The netlist is split into one
+# file per module first, so that each timing reads only the modules that it
+# links rather than the whole netlist.
+synth-kept:
+	@netlist=$(SYNTH_NETLIST); folder=$(SYNTH_DIR)/modules; \
+	rm -rf $$folder $(SYNTH_DIR)/parts; mkdir -p $$folder; \
+	awk -v folder=$$folder '$$1 == "module" { name = $$2; sub(/\(.*$$/, "", name); file = folder "/" name ".v" } \
+	     file != "" { print > file } $$1 == "endmodule" { close(file); file = "" }' $$netlist; \
+	test -s $$folder/$(SYNTH_TOP).v || { echo "synth: FAILED, no module $(SYNTH_TOP) in $$netlist"; exit 1; }; \
+	modules=$$(ls $$folder | sed 's/\.v$$//' | grep -vx '$(SYNTH_TOP)' || true); \
+	[[ -n $$modules ]] || { echo "synth: FAILED, no kept module in $$netlist"; exit 1; }; \
+	for module in $$modules; do \
+	  [[ $$module =~ ^[A-Za-z_][A-Za-z0-9_]*$$ ]] || { \
+	    echo "synth: FAILED, kept module name $$module cannot be timed alone"; exit 1; }; \
+	  kept=0; for pattern in $(SYNTH_KEEP); do [[ $$module == $$pattern || $$module == $${pattern}__* ]] && kept=1; done; \
+	  (( kept )) || { echo "synth: FAILED, module $$module of $$netlist is not kept"; exit 1; }; \
+	done; \
+	for module in $$modules; do \
+	  files=$$folder/$$module.v; grown=1; \
+	  while (( grown )); do grown=0; \
+	    for other in $$modules; do \
+	      [[ " $$files " == *" $$folder/$$other.v "* ]] && continue; \
+	      if grep -qE "^[[:space:]]*$$other[[:space:]]" $$files; then files="$$files $$folder/$$other.v"; grown=1; fi; \
+	    done; \
+	  done; \
+	  $(MAKE) --no-print-directory synth-time SYNTH_TOP=$$module SYNTH_DIR=$(SYNTH_DIR)/parts/$$module \
+	    SYNTH_NETLIST="$$files" SYNTH_SDC=syn/yf_unit.sdc SYNTH_KEEP= SYNTH_BOXES= SYNTH_BUDGET= \
+	    SYNTH_GATES=0 SYNTH_MODEL=0 SYNTH_CORNERS="ss ff" || exit 1; \
+	done
 
 # The timing models lose their clock tree paths. The netlist of a unit has no
 # clock tree, so the path is the delay of one unbuffered net (58 ns behind the
@@ -202,54 +321,17 @@ synth-models:
 	  mv $$model.part $$model; \
 	done
 
-# The summary alone, from the reports of a run
+# The summary alone, from the reports of a run. Cells, registers, area and
+# macros are counted by OpenSTA on the timed netlist, and a run with kept
+# modules adds each of them once per instance in its shell.
 synth-summary:
-	@# RAM macros in the netlist with their Liberty area, and boxes
-	@: > $(SYNTH_DIR)/macros.rpt; : > $(SYNTH_DIR)/boxes.rpt; \
-	for lib in $(SYNTH_MACRO_LIBS); do \
-	  name=$$(basename $$lib .lib); \
-	  count=$$(grep -cE "^[[:space:]]*$$name[[:space:]]" $(SYNTH_DIR)/$(SYNTH_TOP).v || true); \
-	  (( count > 0 )) || continue; \
-	  area=$$(awk '/^[[:space:]]*area[[:space:]]*:/ {gsub(/;/, "", $$3); print $$3; exit}' $$lib); \
-	  [[ -n $$area ]] || { echo "synth: FAILED, no area in $$lib"; exit 1; }; \
-	  printf '%-24s %8d %14.3f\n' $$name $$count $$(awk -v c=$$count -v a=$$area 'BEGIN {print c * a}') \
-	    >> $(SYNTH_DIR)/macros.rpt; \
+	@figure() { awk -v key=$$2 '$$1 == key {print $$2; exit}' $$1; }; \
+	rpt=$(SYNTH_DIR)/sta_ss.rpt; \
+	for key in cells registers logic_area macros macro_area boxes; do \
+	  value=$$(awk -v key=$$key '$$1 == "figure" && $$2 == key {print $$3}' $$rpt); \
+	  [[ -n $$value ]] || { echo "synth: FAILED, figure $$key missing from $$rpt"; exit 1; }; \
+	  declare "own_$$key=$$value"; \
 	done; \
-	for box in $(SYNTH_BOXES); do \
-	  count=$$(grep -cE "^[[:space:]]*$$box[[:space:]]" $(SYNTH_DIR)/$(SYNTH_TOP).v || true); \
-	  (( count > 0 )) || { echo "synth: FAILED, box $$box is not in the netlist"; exit 1; }; \
-	  lib=$(SYNTH_BUILD)/$$box/$${box}_ss.lib; \
-	  area=$$(awk '/^[[:space:]]*area[[:space:]]*:/ {gsub(/;/, "", $$3); print $$3; exit}' $$lib); \
-	  [[ -n $$area ]] || { echo "synth: FAILED, no area in $$lib"; exit 1; }; \
-	  printf '%-24s %8d %14.3f\n' $$box $$count $$(awk -v c=$$count -v a=$$area 'BEGIN {print c * a}') \
-	    >> $(SYNTH_DIR)/boxes.rpt; \
-	done; \
-	for box in $(SYNTH_BUDGET); do \
-	  count=$$(grep -cE "^[[:space:]]*$$box[[:space:]]" $(SYNTH_DIR)/$(SYNTH_TOP).v || true); \
-	  (( count > 0 )) || { echo "synth: FAILED, box $$box is not in the netlist"; exit 1; }; \
-	  printf '%-24s %8d %14.3f\n' $$box $$count 0 >> $(SYNTH_DIR)/boxes.rpt; \
-	done
-
-	@# Summary, which fails on any figure that cannot be read
-	@results=$(SYNTH_DIR)/results.rpt; \
-	cells=$$(awk '$$1 == "cells" {print $$2}' $$results); \
-	registers=$$(awk '$$1 == "registers" {print $$2}' $$results); \
-	area=$$(awk '$$1 == "area" {print $$2}' $$results); \
-	wns=$$(awk '$$1 == "worst" && $$2 == "slack" {print $$3}' $$results); \
-	tns=$$(awk '$$1 == "total" && $$3 == "slack" {print $$4}' $$results); \
-	estimate=$$(sed -nE 's/.*FLOW-040.* is met with ([0-9.]+) ps to spare.*/\1/p; s/.*FLOW-040.* is missed by ([0-9.]+) ps.*/-\1/p' \
-	  $(SYNTH_DIR)/synth.log); \
-	start=$$(awk '/^Startpoint/ {sub(/,$$/, "", $$2); print $$2; exit}' $(SYNTH_DIR)/timing.rpt); \
-	end=$$(awk '/^Endpoint/ {sub(/,$$/, "", $$2); print $$2; exit}' $(SYNTH_DIR)/timing.rpt); \
-	depth=$$(awk '/^Endpoint/ {n++} n == 1 && /\(.*\)/ && !/arrival at/ {c++} END {print c + 0}' \
-	  $(SYNTH_DIR)/timing.rpt); \
-	macros=$$(awk '{n += $$2} END {print n + 0}' $(SYNTH_DIR)/macros.rpt); \
-	macro_area=$$(awk '{a += $$3} END {printf "%.1f", a}' $(SYNTH_DIR)/macros.rpt); \
-	boxes=$$(awk '{n += $$2} END {print n + 0}' $(SYNTH_DIR)/boxes.rpt); \
-	box_area=$$(awk '{a += $$3} END {printf "%.1f", a}' $(SYNTH_DIR)/boxes.rpt); \
-	[[ -n $$cells && -n $$area ]] && { \
-	  cells=$$(( cells - macros - boxes )); \
-	  area=$$(awk -v a=$$area -v m=$$macro_area -v b=$$box_area 'BEGIN {printf "%.1f", a - m - b}'); }; \
 	for corner in ss ff; do \
 	  rpt=$(SYNTH_DIR)/sta_$$corner.rpt; \
 	  declare "setup_$$corner=$$(awk '$$1 == "worst" && $$3 == "max" {print $$4}' $$rpt)"; \
@@ -257,22 +339,74 @@ synth-summary:
 	  declare "hold_$$corner=$$(awk '$$1 == "worst" && $$3 == "min" {print $$4}' $$rpt)"; \
 	  declare "hold_tns_$$corner=$$(awk '$$1 == "tns" && $$2 == "min" {print $$3}' $$rpt)"; \
 	done; \
-	for value in "$$cells" "$$registers" "$$area" "$$wns" "$$tns" "$$estimate" "$$start" "$$end" \
-	             "$$setup_ss" "$$setup_tns_ss" "$$hold_ss" "$$hold_tns_ss" \
-	             "$$setup_ff" "$$setup_tns_ff" "$$hold_ff" "$$hold_tns_ff"; do \
+	sta_start=$$(awk '/^Startpoint/ {print $$2; exit}' $(SYNTH_DIR)/sta_ss.rpt); \
+	sta_end=$$(awk '/^Endpoint/ {print $$2; exit}' $(SYNTH_DIR)/sta_ss.rpt); \
+	sta_depth=$$(awk '/^Endpoint/ {n++} n == 1 && /^ *-?[0-9.]+ +-?[0-9.]+ [v^] .*\(/ && !/\/(CLK|clk) / && !/\(in\)/ {c++} \
+	  n == 1 && /data arrival time/ {print c - 1; exit}' $(SYNTH_DIR)/sta_ss.rpt); \
+	for value in "$$setup_ss" "$$setup_tns_ss" "$$hold_ss" "$$hold_tns_ss" \
+	             "$$setup_ff" "$$setup_tns_ff" "$$hold_ff" "$$hold_tns_ff" "$$sta_start" "$$sta_end" "$$sta_depth"; do \
 	  [[ -n $$value && $$value != none ]] || { \
-	    echo "synth: FAILED, a figure is missing from the reports of $(SYNTH_DIR)"; exit 1; }; \
+	    echo "synth: FAILED, a timing figure is missing from the reports of $(SYNTH_DIR)"; exit 1; }; \
 	done; \
-	(( depth > 0 )) || { echo "synth: FAILED, no critical path in $(SYNTH_DIR)/timing.rpt"; exit 1; }; \
+	cells=$$own_cells; registers=$$own_registers; area=$$own_logic_area; \
+	macros=$$own_macros; macro_area=$$own_macro_area; \
+	worst_setup=$$setup_ss; worst_hold=$$hold_ff; \
+	kept=""; \
+	if [[ -n "$(strip $(SYNTH_KEEP))" ]]; then \
+	  for part in $(SYNTH_DIR)/parts/*/; do \
+	    name=$$(basename $$part); \
+	    count=$$(grep -cE "^[[:space:]]*$$name[[:space:]]" $(SYNTH_TIMED) || true); \
+	    (( count > 0 )) || continue; \
+	    kept="$$kept $$name:$$count"; \
+	    for key in cells registers logic_area_um2 macros macro_area_um2 worst_ss_setup_ws_ps worst_ff_hold_ws_ps; do \
+	      [[ -n $$(figure $$part/summary.txt $$key) ]] || { echo "synth: FAILED, $$key of $$name is missing"; exit 1; }; \
+	    done; \
+	    cells=$$(( cells + count * $$(figure $$part/summary.txt cells) )); \
+	    registers=$$(( registers + count * $$(figure $$part/summary.txt registers) )); \
+	    macros=$$(( macros + count * $$(figure $$part/summary.txt macros) )); \
+	    area=$$(awk -v a=$$area -v n=$$count -v b=$$(figure $$part/summary.txt logic_area_um2) 'BEGIN {printf "%.1f", a + n * b}'); \
+	    macro_area=$$(awk -v a=$$macro_area -v n=$$count -v b=$$(figure $$part/summary.txt macro_area_um2) \
+	      'BEGIN {printf "%.1f", a + n * b}'); \
+	    worst_setup=$$(awk -v a=$$worst_setup -v b=$$(figure $$part/summary.txt worst_ss_setup_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
+	    worst_hold=$$(awk -v a=$$worst_hold -v b=$$(figure $$part/summary.txt worst_ff_hold_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
+	  done; \
+	  [[ -n $$kept ]] || { echo "synth: FAILED, no kept module in $(SYNTH_TIMED)"; exit 1; }; \
+	fi; \
+	for box in $(SYNTH_BOXES) $(SYNTH_BUDGET); do \
+	  count=$$(grep -cE "^[[:space:]]*$$box[[:space:]]" $(SYNTH_TIMED) || true); \
+	  (( count > 0 )) || { echo "synth: FAILED, box $$box is not in the netlist"; exit 1; }; \
+	  printf '%-24s %8d\n' $$box $$count; \
+	done > $(SYNTH_DIR)/boxes.rpt; \
 	{ printf '%-22s %s\n' top $(SYNTH_TOP) cells $$cells registers $$registers logic_area_um2 $$area \
-	    macros $$macros macro_area_um2 $$macro_area boxes $$boxes \
-	    setup_wns_ps $$wns setup_tns_ps $$tns estimate_slack_ps $$estimate critical_start $$start critical_end $$end \
-	    critical_cells $$depth \
+	    macros $$macros macro_area_um2 $$macro_area boxes $$own_boxes; \
+	  if [[ -n $$kept ]]; then printf '%-22s %s\n' kept "$${kept# }" shell_cells $$own_cells \
+	    shell_registers $$own_registers shell_logic_area_um2 $$own_logic_area shell_macros $$own_macros; fi; \
+	  printf '%-22s %s\n' \
 	    sta_ss_setup_ws_ps $$setup_ss sta_ss_setup_tns_ps $$setup_tns_ss \
 	    sta_ss_hold_ws_ps $$hold_ss sta_ss_hold_tns_ps $$hold_tns_ss \
 	    sta_ff_setup_ws_ps $$setup_ff sta_ff_setup_tns_ps $$setup_tns_ff \
-	    sta_ff_hold_ws_ps $$hold_ff sta_ff_hold_tns_ps $$hold_tns_ff; } \
-	  | tee $(SYNTH_DIR)/summary.txt
+	    sta_ff_hold_ws_ps $$hold_ff sta_ff_hold_tns_ps $$hold_tns_ff \
+	    sta_critical_start $$sta_start sta_critical_end $$sta_end sta_critical_cells $$sta_depth \
+	    worst_ss_setup_ws_ps $$worst_setup worst_ff_hold_ws_ps $$worst_hold; } > $(SYNTH_DIR)/summary.txt
+	@if (( $(SYNTH_GATES) )); then \
+	  results=$(SYNTH_DIR)/results.rpt; \
+	  wns=$$(awk '$$1 == "worst" && $$2 == "slack" {print $$3}' $$results); \
+	  tns=$$(awk '$$1 == "total" && $$3 == "slack" {print $$4}' $$results); \
+	  estimate=$$(sed -nE 's/.*FLOW-040.* is met with ([0-9.]+) ps to spare.*/\1/p; s/.*FLOW-040.* is missed by ([0-9.]+) ps.*/-\1/p' \
+	    $(SYNTH_DIR)/synth.log | head -1); \
+	  start=$$(awk '/^Startpoint/ {sub(/,$$/, "", $$2); print $$2; exit}' $(SYNTH_DIR)/timing.rpt); \
+	  end=$$(awk '/^Endpoint/ {sub(/,$$/, "", $$2); print $$2; exit}' $(SYNTH_DIR)/timing.rpt); \
+	  depth=$$(awk '/^Endpoint/ {n++} n == 1 && /\(.*\)/ && !/arrival at/ {c++} END {print c + 0}' \
+	    $(SYNTH_DIR)/timing.rpt); \
+	  for value in "$$wns" "$$tns" "$$estimate" "$$start" "$$end"; do \
+	    [[ -n $$value && $$value != none ]] || { \
+	      echo "synth: FAILED, a figure is missing from the synthesis reports of $(SYNTH_DIR)"; exit 1; }; \
+	  done; \
+	  (( depth > 0 )) || { echo "synth: FAILED, no critical path in $(SYNTH_DIR)/timing.rpt"; exit 1; }; \
+	  printf '%-22s %s\n' setup_wns_ps $$wns setup_tns_ps $$tns estimate_slack_ps $$estimate \
+	    critical_start $$start critical_end $$end critical_cells $$depth >> $(SYNTH_DIR)/summary.txt; \
+	fi
+	@cat $(SYNTH_DIR)/summary.txt
 	@echo "synth: $(SYNTH_TOP) done ($(SYNTH_DIR))"
 
 # =============================================================================
@@ -281,31 +415,34 @@ synth-summary:
 # The decoder parts are built once each, and the top takes them as boxes
 # with their timing models. The totals add each part once per instance.
 synth:
-	@for part in $(SYNTH_PARTS); do \
-	  $(MAKE) --no-print-directory synth-one SYNTH_TOP=$$part SYNTH_FILES=$(FILELIST) \
-	    SYNTH_SDC=syn/yf_unit.sdc || exit 1; \
-	done
-	@for part in $(SYNTH_BUDGET_PARTS); do \
-	  $(MAKE) --no-print-directory synth-one SYNTH_TOP=$$part SYNTH_FILES=$(FILELIST) \
-	    SYNTH_SDC=syn/yf_unit.sdc SYNTH_MODEL=0 || exit 1; \
-	done
-	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(TOP) SYNTH_FILES=$(FILELIST) \
+	@for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
+	  $(MAKE) --no-print-directory synth-part-$$part || exit 1; done
+	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(TOP) SYNTH_FILES=$(SYNTH_SOURCE)/$(FILELIST) \
+	  SYNTH_SKIP=$(SYNTH_SOURCE)/rtl/common/macros/yf_macros.f \
 	  SYNTH_BOXES="$(SYNTH_PARTS)" SYNTH_BUDGET="$(SYNTH_BUDGET_PARTS)" SYNTH_MODEL=0
 	@$(MAKE) --no-print-directory synth-total
+
+synth-part-%:
+	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$* SYNTH_FILES=$(SYNTH_SOURCE)/$(FILELIST) \
+	  SYNTH_SKIP=$(SYNTH_SOURCE)/rtl/common/macros/yf_macros.f \
+	  SYNTH_SDC=syn/yf_unit.sdc SYNTH_KEEP="$(SYNTH_KEEP_$*)" \
+	  SYNTH_MODEL=$(if $(filter $*,$(SYNTH_BUDGET_PARTS)),0,1)
 
 # Totals of the top and its parts from the summaries of their runs
 synth-total:
 	@top=$(SYNTH_BUILD)/$(TOP); \
-	figure() { awk -v key=$$2 '$$1 == key {print $$2}' $$1/summary.txt; }; \
+	figure() { awk -v key=$$2 '$$1 == key {print $$2; exit}' $$1/summary.txt; }; \
+	test -f $$top/summary.txt || { echo "synth: missing $$top/summary.txt"; exit 1; }; \
 	cells=$$(figure $$top cells); registers=$$(figure $$top registers); area=$$(figure $$top logic_area_um2); \
 	macros=$$(figure $$top macros); macro_area=$$(figure $$top macro_area_um2); \
-	setup=$$(figure $$top sta_ss_setup_ws_ps); hold=$$(figure $$top sta_ff_hold_ws_ps); \
+	setup=$$(figure $$top worst_ss_setup_ws_ps); hold=$$(figure $$top worst_ff_hold_ws_ps); \
 	for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
 	  count=$$(awk -v name=$$part '$$1 == name {print $$2}' $$top/boxes.rpt); \
 	  dir=$(SYNTH_BUILD)/$$part; \
+	  test -f $$dir/summary.txt || { echo "synth: missing $$dir/summary.txt"; exit 1; }; \
 	  for value in "$$count" "$$(figure $$dir cells)" "$$(figure $$dir registers)" "$$(figure $$dir logic_area_um2)" \
 	               "$$(figure $$dir macros)" "$$(figure $$dir macro_area_um2)" \
-	               "$$(figure $$dir sta_ss_setup_ws_ps)" "$$(figure $$dir sta_ff_hold_ws_ps)"; do \
+	               "$$(figure $$dir worst_ss_setup_ws_ps)" "$$(figure $$dir worst_ff_hold_ws_ps)"; do \
 	    [[ -n $$value ]] || { echo "synth: FAILED, a figure of $$part is missing"; exit 1; }; \
 	  done; \
 	  cells=$$(( cells + count * $$(figure $$dir cells) )); \
@@ -314,12 +451,12 @@ synth-total:
 	  area=$$(awk -v a=$$area -v n=$$count -v b=$$(figure $$dir logic_area_um2) 'BEGIN {printf "%.1f", a + n * b}'); \
 	  macro_area=$$(awk -v a=$$macro_area -v n=$$count -v b=$$(figure $$dir macro_area_um2) \
 	    'BEGIN {printf "%.1f", a + n * b}'); \
-	  setup=$$(awk -v a=$$setup -v b=$$(figure $$dir sta_ss_setup_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
-	  hold=$$(awk -v a=$$hold -v b=$$(figure $$dir sta_ff_hold_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
+	  setup=$$(awk -v a=$$setup -v b=$$(figure $$dir worst_ss_setup_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
+	  hold=$$(awk -v a=$$hold -v b=$$(figure $$dir worst_ff_hold_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
 	done; \
 	{ printf '%-22s %s\n' top $(TOP) parts "$(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS)" cells $$cells registers $$registers \
 	    logic_area_um2 $$area macros $$macros macro_area_um2 $$macro_area \
-	    sta_ss_setup_ws_ps $$setup sta_ff_hold_ws_ps $$hold; } | tee $$top/total.txt
+	    worst_ss_setup_ws_ps $$setup worst_ff_hold_ws_ps $$hold; } | tee $$top/total.txt
 	@echo "synth: $(TOP) and its parts done ($(SYNTH_BUILD))"
 
 # Every unit is run even after a failure, and the target fails at the end.
@@ -328,10 +465,48 @@ synth-units:
 	@failed=0; \
 	for pair in $(SYNTH_UNITS); do \
 	  unit=$${pair%%:*}; \
-	  printf '%s\n' "-F $(CURDIR)/rtl/pkg/yf_pkg.f" "-F $(CURDIR)/rtl/common/yf_common.f" \
-	    "-F $(CURDIR)/$${pair#*:}" > $(SYNTH_BUILD)/$$unit.f; \
-	  $(MAKE) --no-print-directory synth-one SYNTH_TOP=$$unit SYNTH_FILES=$(SYNTH_BUILD)/$$unit.f \
+	  printf '%s\n' "-F $(abspath $(SYNTH_SOURCE))/rtl/pkg/yf_pkg.f" "-F $(abspath $(SYNTH_SOURCE))/rtl/common/yf_common.f" \
+	    "-F $(abspath $(SYNTH_SOURCE))/$${pair#*:}" > $(SYNTH_BUILD)/$$unit.f; \
+	  $(MAKE) --no-print-directory synth-one SYNTH_TOP=$$unit SYNTH_FILES=$(SYNTH_BUILD)/$$unit.f SYNTH_MODEL=0 \
+	    SYNTH_SKIP=$(SYNTH_SOURCE)/rtl/common/macros/yf_macros.f \
 	    || failed=$$((failed + 1)); \
 	done; \
 	echo "synth-units: $$failed of $(words $(SYNTH_UNITS)) failed"; \
 	(( failed == 0 ))
+
+synth-stc-units:
+	@$(MAKE) --no-print-directory synth-units SYNTH_UNITS="$(SYNTH_STC_UNITS)"
+
+# One line per run from the summaries: units, parts, the kept modules of the
+# lane, the top and the whole design. Every run of make synth and make
+# synth-units must be there, and a staircase unit not yet run is listed so.
+synth-table:
+	@figure() { awk -v key=$$2 '$$1 == key {print $$2; exit}' $$1/summary.txt; }; \
+	row() { printf '%-34s %10s %9s %12s %7s %12s %9s %8s  %s\n' "$$@"; }; \
+	line() { \
+	  dir=$$1; name=$$2; target=$$3; \
+	  for key in cells registers logic_area_um2 macros macro_area_um2 worst_ss_setup_ws_ps worst_ff_hold_ws_ps; do \
+	    [[ -n $$(figure $$dir $$key) ]] || { echo "synth: FAILED, $$key missing from $$dir/summary.txt"; return 1; }; done; \
+	  row "$$name" $$(figure $$dir cells) $$(figure $$dir registers) $$(figure $$dir logic_area_um2) \
+	    $$(figure $$dir macros) $$(figure $$dir macro_area_um2) $$(figure $$dir worst_ss_setup_ws_ps) \
+	    $$(figure $$dir worst_ff_hold_ws_ps) "$$target"; }; \
+	row run cells registers logic_um2 macros macro_um2 setup_ss hold_ff target; \
+	for pair in $(SYNTH_UNITS); do unit=$${pair%%:*}; \
+	  test -f $(SYNTH_BUILD)/$$unit/summary.txt || { echo "synth: FAILED, $$unit has not been run"; exit 1; }; \
+	  line $(SYNTH_BUILD)/$$unit $$unit "make synth-units" || exit 1; done; \
+	for pair in $(SYNTH_STC_UNITS); do unit=$${pair%%:*}; \
+	  if test -f $(SYNTH_BUILD)/$$unit/summary.txt; then line $(SYNTH_BUILD)/$$unit $$unit "make synth-stc-units" || exit 1; \
+	  else row $$unit - - - - - - - "not run"; fi; done; \
+	for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
+	  test -f $(SYNTH_BUILD)/$$part/summary.txt || { echo "synth: FAILED, $$part has not been run"; exit 1; }; \
+	  line $(SYNTH_BUILD)/$$part $$part "make synth" || exit 1; \
+	  for kept in $(SYNTH_BUILD)/$$part/parts/*/; do \
+	    test -f $$kept/summary.txt || continue; \
+	    line $$kept "- $$(basename $$kept)" "make synth" || exit 1; done; \
+	done; \
+	test -f $(SYNTH_BUILD)/$(TOP)/total.txt || { echo "synth: FAILED, make synth has not been run"; exit 1; }; \
+	line $(SYNTH_BUILD)/$(TOP) "$(TOP) top run" "make synth" || exit 1; \
+	dir=$(SYNTH_BUILD)/$(TOP); \
+	total() { awk -v key=$$1 '$$1 == key {print $$2; exit}' $$dir/total.txt; }; \
+	row "whole design" $$(total cells) $$(total registers) $$(total logic_area_um2) $$(total macros) \
+	  $$(total macro_area_um2) $$(total worst_ss_setup_ws_ps) $$(total worst_ff_hold_ws_ps) "make synth"

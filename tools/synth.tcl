@@ -10,6 +10,7 @@ set option(macros) {}
 set option(skip) {}
 set option(pin_trees) 0
 set option(blackboxes) {}
+set option(keep) {}
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
@@ -104,6 +105,13 @@ set_layout_estimate -figures [list pin_trees $option(pin_trees)]
 set boxes {}
 foreach module $option(blackboxes) {
   lappend boxes -blackbox $module
+}
+
+# Modules named in keep= are built once each and stay as modules of the
+# netlist with the ports of the source, so that each is timed once and the
+# parent on its own logic.
+if {[llength $option(keep)] > 0} {
+  set_keep_hierarchy -ports {*}$option(keep)
 }
 read_rtl -top $option(top) {*}$boxes {*}$sources
 read_sdc $option(sdc)
