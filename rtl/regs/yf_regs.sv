@@ -40,6 +40,7 @@ module yf_regs
     input  logic [     ROW_COUNT_W-1:0] i_row_ones,
     input  logic [     ROW_COUNT_W-1:0] i_row_zeros,
     input  logic [    SLOT_COUNT_W-1:0] i_row_uncorrectable,
+    // staircase counts, zero where a build leaves them open
     input  logic                        i_tile_valid         = 1'b0,
     input  logic [STC_TILE_COUNT_W-1:0] i_tile_ones          = '0,
     input  logic [STC_TILE_COUNT_W-1:0] i_tile_zeros         = '0,
@@ -439,10 +440,11 @@ module yf_regs
       i_apb_pwdata[CNT_CTRL_SNAPSHOT];
   assign count_clear = count_snapshot & i_apb_pwdata[CNT_CTRL_CLEAR];
 
-  // Code counts. A row pair and a tile row never arrive in one cycle,
-  // because the decoder of the other mode hands over only for a few cycles
-  // after a mode change and then waits for a lock. Either is taken when it
-  // arrives, so the counts read out before a mode change are kept.
+  // Code counts
+  // A row pair and a tile row never arrive in one cycle, because the decoder
+  // of the other mode hands over only for a few cycles after a mode change
+  // and then waits for a lock. Either is taken when it arrives, so the counts
+  // read out before a mode change are kept.
   logic                   code_valid;
   logic [INCREMENT_W-1:0] code_ones;
   logic [INCREMENT_W-1:0] code_zeros;

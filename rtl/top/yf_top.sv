@@ -45,32 +45,45 @@ module yf_top
   // ===========================================================================
   // Registers
   // ===========================================================================
-  config_t                          config_q;
-  inject_config_t                   inject_config;
-  logic                             tx_run;
-  logic                             tx_underrun;
-  logic                             rx_run;
+  config_t                                                    config_q;
+  inject_config_t                                             inject_config;
+  logic                                                       tx_run;
+  logic                                                       tx_underrun;
+  logic                                                       rx_run;
 
-  logic                             frame_beat;
-  logic                             frame_beat_first;
-  brd_lane_llr_t                    lane_llr;
-  logic                             rx_flush;
-  logic                             rx_locked;
-  logic                             rx_los;
-  logic                             rx_lock_event;
-  logic                             rx_lock_loss_event;
-  logic                             rx_frame_event;
+  logic                                                       frame_beat;
+  logic                                                       frame_beat_first;
+  brd_lane_llr_t                                              lane_llr;
+  logic                                                       rx_flush;
+  logic                                                       rx_locked;
+  logic                                                       rx_los;
+  logic                                                       rx_lock_event;
+  logic                                                       rx_lock_loss_event;
+  logic                                                       rx_frame_event;
 
-  logic                             row_valid;
-  logic                             row_first;
-  brd_row_info_t                    row_info;
-  logic                             row_fail;
-  logic          [ ROW_COUNT_W-1:0] row_ones;
-  logic          [ ROW_COUNT_W-1:0] row_zeros;
-  logic          [SLOT_COUNT_W-1:0] row_uncorrectable;
+  logic                                                       row_valid;
+  logic                                                       row_first;
+  brd_row_info_t                                              row_info;
+  logic                                                       row_fail;
+  logic           [     ROW_COUNT_W-1:0]                      row_ones;
+  logic           [     ROW_COUNT_W-1:0]                      row_zeros;
+  logic           [    SLOT_COUNT_W-1:0]                      row_uncorrectable;
 
-  logic                             fifo_drop_event;
-  logic                             failed_beat_event;
+  logic           [       HAM_WORDS-1:0]                      words_valid;
+  logic           [HAM_WORD_INDEX_W-1:0]                      words_index;
+  logic           [       HAM_WORDS-1:0][HAM_N-1:0][LLR_W-1:0] words_llr;
+
+  logic                                                       tile_valid;
+  logic                                                       tile_first;
+  stc_tile_info_t                                             tile_info;
+  logic           [        STC_TILE-1:0]                      tile_row_fail;
+  logic                                                       tile_block_fail;
+  logic           [STC_TILE_COUNT_W-1:0]                      tile_ones;
+  logic           [STC_TILE_COUNT_W-1:0]                      tile_zeros;
+  logic           [ STC_TILE_FAIL_W-1:0]                      tile_uncorrectable;
+
+  logic                                                       fifo_drop_event;
+  logic                                                       failed_beat_event;
 
   yf_regs u_regs (
       .i_clk               (i_clk),
@@ -102,7 +115,11 @@ module yf_top
       .i_row_valid         (row_valid),
       .i_row_ones          (row_ones),
       .i_row_zeros         (row_zeros),
-      .i_row_uncorrectable (row_uncorrectable)
+      .i_row_uncorrectable (row_uncorrectable),
+      .i_tile_valid        (tile_valid),
+      .i_tile_ones         (tile_ones),
+      .i_tile_zeros        (tile_zeros),
+      .i_tile_uncorrectable(tile_uncorrectable)
   );
 
   // ===========================================================================
@@ -216,10 +233,11 @@ module yf_top
   // ===========================================================================
   // Receive direction
   // ===========================================================================
-  // The staircase window is not built, so the framer keeps the braided frame
-  // search in both modes and its codeword outputs are left open.
+  // The framer searches the frames of CTRL.MODE and feeds the decoder of that
+  // mode. The other decoder receives nothing, and the egress and the counters
+  // take whichever decoder hands over, so a mode change needs no select here.
   yf_rxfrm #(
-      .STAIRCASE(1'b0)
+      .STAIRCASE(1'b1)
   ) u_rxfrm (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -233,9 +251,9 @@ module yf_top
       .o_beat_first     (frame_beat_first),
       .o_lane_llr       (lane_llr),
       .o_flush          (rx_flush),
-      .o_words_valid    (),
-      .o_words_index    (),
-      .o_words_llr      (),
+      .o_words_valid    (words_valid),
+      .o_words_index    (words_index),
+      .o_words_llr      (words_llr),
       .o_locked         (rx_locked),
       .o_los            (rx_los),
       .o_lock_event     (rx_lock_event),
@@ -260,6 +278,23 @@ module yf_top
       .o_row_uncorrectable(row_uncorrectable)
   );
 
+  yf_stc_dec u_stc_dec (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_words_valid       (words_valid),
+      .i_words_index       (words_index),
+      .i_words_llr         (words_llr),
+      .i_flush             (rx_flush),
+      .o_tile_valid        (tile_valid),
+      .o_tile_first        (tile_first),
+      .o_tile_info         (tile_info),
+      .o_tile_row_fail     (tile_row_fail),
+      .o_tile_block_fail   (tile_block_fail),
+      .o_tile_ones         (tile_ones),
+      .o_tile_zeros        (tile_zeros),
+      .o_tile_uncorrectable(tile_uncorrectable)
+  );
+
   yf_egress u_egress (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -269,11 +304,11 @@ module yf_top
       .i_row_first        (row_first),
       .i_row_info         (row_info),
       .i_row_fail         (row_fail),
-      .i_tile_valid       (1'b0),
-      .i_tile_first       (1'b0),
-      .i_tile_info        ('0),
-      .i_tile_row_fail    ('0),
-      .i_tile_block_fail  (1'b0),
+      .i_tile_valid       (tile_valid),
+      .i_tile_first       (tile_first),
+      .i_tile_info        (tile_info),
+      .i_tile_row_fail    (tile_row_fail),
+      .i_tile_block_fail  (tile_block_fail),
       .o_rx_tvalid        (o_rx_tvalid),
       .i_rx_tready        (i_rx_tready),
       .o_rx_tdata         (o_rx_tdata),
