@@ -312,7 +312,8 @@ Carry columns                  2 columns of 512                 1,024
 Result registers               16 words                         16,352
 Column hold                    14 columns of 512                7,168
 Column write register          one tile column                  8,192
-Reject flags                   6 pairs of 512 components        3,072
+Reject flags                   6 pairs of 512 components and    3,097
+                               their write register
 Final syndrome accumulators    2 sets of 512 x 32               32,768
 Egress read stages             D and G tile row, checked tile   32,059
                                row, hand-over registers
@@ -320,8 +321,9 @@ Egress tile rows               3 tile rows of information bits  22,944
 =============================  ===============================  ==========
 
 The decoder input registers are the first stage of ``yf_bch_hd_stc``. The
-reject flags are written from the decoder outputs in the beat of the result
-registers, so the result registers hold the words alone. The egress tile
+reject flags of an issue are taken from the decoder outputs in the beat of
+the result registers into a write register and written in the next cycle,
+so the result registers hold the words alone. The egress tile
 rows of the table are placed in ``yf_egress``.
 
 5.3 Parameters
