@@ -11,7 +11,7 @@ stc_dec_stimulus.txt holds one record a line, in stream order:
                          and LLR is i_words_llr in hex, 1280 digits, most
                          significant first, so LLR b of slot s is bits
                          5*(128*s + b) + 4 .. +0
-  flush                  a one-cycle flush pulse between two beats
+  flush                  a one-cycle flush pulse after an idle cycle
   idle N                 N cycles without a beat
 
 stc_dec_expected.txt holds one line per tile row hand-over, in order:
@@ -223,6 +223,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--case", choices=CASES, default="awgn")
     parser.add_argument("--frames", type=int, default=2, help="whole frames per lock")
+    parser.add_argument("--relock-idle", type=int, default=RELOCK_IDLE,
+                        help="cycles from the flush to the first beat of the next lock")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
@@ -237,7 +239,7 @@ def main():
     for number, (frames, beats) in enumerate(plan(args.case, args.frames)):
         if number > 0:
             stimulus.write("flush\n")
-            stimulus.write(f"idle {RELOCK_IDLE}\n")
+            stimulus.write(f"idle {args.relock_idle}\n")
         lock = Lock(number, beats)
         sent = 0
         for frame in range(frames):

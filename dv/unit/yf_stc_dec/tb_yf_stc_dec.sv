@@ -171,7 +171,6 @@ module tb_yf_stc_dec;
         @(posedge clk);
         lock++;
         lock_beat = 0;
-        idle_cycle();
       end else if (kind == "idle") begin
         code = $fscanf(fd, "%d", count);
         if (code != 1) begin
