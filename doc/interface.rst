@@ -583,9 +583,9 @@ turns the timeout off.
 ------------
 
 The block has the eight counters given in the following table. Each is 48
-bits wide and saturates at 2^48-1. The row counts are added once per block
-row pair that leaves the braided decoder, and the other counters count one
-per event.
+bits wide and saturates at 2^48-1. The code counts are added once per block
+row pair that leaves the braided decoder and once per tile row that leaves
+the staircase window, and the other counters count one per event.
 
 ====  =======================  ==================================================================
 n     Counter                  Count
@@ -608,9 +608,7 @@ The first four counters measure the code, and what they count depends on the
 mode, as given in the following table. A bit is corrected when its final
 decision differs from the sign of its channel LLR (a zero LLR counts as a 0
 decision of the channel), so the sum of the first two counters over the
-decoded bits is the pre-FEC bit error count. The staircase counts are
-specified for the staircase receive path, which is not built in this
-release (section 11).
+decoded bits is the pre-FEC bit error count.
 
 =======================  ====================================  ======================================
 Counter                  Braided                               Staircase
@@ -785,9 +783,9 @@ and -15 for a 1 bit.
 
 The receiver searches the stream for frames, decodes the frames it is
 locked to, and delivers their information as host beats in order. The host
-beats of a frame are the 999 beats of section 6.1, descrambled, so an
-error-free link returns every transmitted host beat. No host beat is produced
-while the receiver is unlocked.
+beats of a frame are the ``H`` beats of section 6.1 in the mode of
+``CTRL.MODE``, descrambled, so an error-free link returns every transmitted
+host beat. No host beat is produced while the receiver is unlocked.
 
 9.2 Frame alignment
 -------------------
@@ -1037,9 +1035,8 @@ Two decodes write one bit in one beat      later stage wins (section 9.7)
 11. Not implemented
 ===================
 
-The release does not yet contain the staircase receive direction. With
-``CTRL.MODE`` set to 1 the transmit direction sends the staircase frames of
-section 5, but the receiver keeps searching for braided frames of 1190
-beats, so it does not lock to a staircase line. The staircase rules of
-sections 7.6 and 9.4 to 9.6 describe that path for when it is built, and
-the error injector has been tested in staircase mode on the line only.
+The release implements every section of this specification in both modes.
+With ``CTRL.MODE`` set to 1 the receiver searches for the staircase frames
+of section 5 and decodes them, and with 0 it searches for braided frames.
+Failing tests and targets not yet met are listed among the known issues of
+the release.

@@ -23,14 +23,20 @@ on a frame beat (``beat`` below), so every decoder time is counted in beats.
 The types and widths named here are in ``yf_pkg``.
 
 In staircase mode (``CTRL.MODE`` 1) the framer searches for frames of 2268
-beats and hands the FEC data on as inner codewords for ``yf_ham_sd``
-(section 5) instead of lanes. The alignment hysteresis, the pilot check, the
-LOS timeout and the flush rules are those of the braided mode. The staircase
-window that takes the codewords is not built yet, so ``yf_top`` sets the
-parameter ``STAIRCASE`` of ``yf_rxfrm`` to 0 and leaves the codeword outputs
-open. With ``STAIRCASE`` at 0 the framer searches for braided frames in both
-modes, as section 11 of the interface specification describes. The unit
-testbench runs the framer with ``STAIRCASE`` at 1.
+beats and hands the FEC data on as inner codewords (section 5) instead of
+lanes. ``yf_stc_dec`` holds the Hamming decoder ``yf_ham_sd`` and the
+staircase window ``yf_stc_win``, and hands every decoded tile row of 16 block
+rows to ``yf_egress`` (section 6). The alignment hysteresis, the pilot check,
+the LOS timeout and the flush rules are those of the braided mode.
+
+``yf_top`` sets the parameter ``STAIRCASE`` of ``yf_rxfrm`` to 1, so
+``CTRL.MODE`` selects the frame search and with it the decoder that receives
+data. The decoder of the other mode receives nothing. The egress and the
+counters take the hand-over of whichever decoder offers one, so the rows that
+a decoder read out before a mode change still reach the host and the
+counters after it. With ``STAIRCASE`` at 0 the framer searches for braided
+frames in both modes. The parameter defaults to 1, and no build sets it to
+0.
 
 2. Framing to decoder
 =====================
@@ -145,8 +151,8 @@ Signal                 Width                               Meaning
 message bits of the zero pad, bits 34 to 118 of codeword 17554 and bits 0 to
 118 of codewords 17555 to 17575, carry +15, because the receiver knows them.
 The channel LLRs of the pad are not passed on. The outputs connect to the
-inputs of ``yf_ham_sd`` without a change (``o_words_valid`` to ``i_valid``
-and ``o_words_llr`` to ``i_llr``).
+codeword inputs of ``yf_stc_dec`` of the same names, which pass them to
+``yf_ham_sd`` without a change.
 
 5.2 Gearbox
 -----------
@@ -251,3 +257,59 @@ needed. After ``i_flush`` every complete host beat still leaves with its
 flag, the host beat being assembled is discarded, and the egress waits for
 the next ``o_tile_first``. A stop of the receive direction discards the
 tile rows as well.
+
+6.4 Staircase gearbox
+---------------------
+
+``yf_egress_stc`` cuts the tile rows into host beats. A tile row of 7648
+bits and a host beat are both whole numbers of 32-bit words, 239 and 32.
+Each word is given a flag on arrival, the OR of the flags of the one or two
+block rows that it touches and of ``o_tile_block_fail``. The flag of a host
+beat is the OR of the flags of its 32 words, which is the rule of section
+6.3.
+
+An accepted tile row waits in one of two slots until the stream register
+takes it. The stream holds the last 31 words of the previous tile row ahead
+of the 239 new words and moves down by one host beat with every beat sent.
+A shifter of five stages, driven by a registered offset, takes the 32 words
+of the host beat from the lowest 63 words of the stream. A tile row
+completes seven host beats, or eight when 17 or more words of the previous
+one are left over. The next tile row enters the stream in the cycle that
+sends the last host beat of the one before, so host beats leave back to
+back. The stream and both slots make the three tile rows of section 6.3.
+The schedule of the window keeps fewer than three tile rows waiting
+(staircase window specification, section 4.3), and an assertion reports a
+tile row that arrives while three are held, which would be lost.
+The first tile row of a frame restarts the count of words, which discards a
+host beat left incomplete by a flush, and marks its first host beat for the
+descrambler. A block is 239 host beats, so every block starts and ends on a
+host beat boundary.
+
+The braided gearbox and ``yf_egress_stc`` feed one descrambler and the
+output FIFO of section 4. The host beat of the gearbox that offers one is
+taken, because a decoder still hands over the rows that it read before a
+mode change. The two never offer in one cycle, since the decoder of the new
+mode needs a lock and several blocks before its first hand-over.
+
+The acceptance rules are given in the following table.
+
+=======================================  ======================================
+Case                                     Tile row taken
+=======================================  ======================================
+``o_tile_first``                         yes, and a frame starts
+continuing the frames under way          yes
+continuing, up to 16 cycles after a      yes, it was read out before the flush
+flush
+continuing, later after a flush          no
+any, within 8 cycles after a start       no, it was read out before the stop
+=======================================  ======================================
+
+The window hands a tile row over 4 cycles after its egress read, so the
+16 cycles after a flush leave a margin. With an empty stream and an empty
+output FIFO, the first host beat of a tile row is valid on ``o_rx_tdata`` 4
+cycles after ``o_tile_valid`` (``make test ONLY=egress_stc``). The tile row
+stream of the unit test is written by ``dv/unit/yf_egress/gen_stc_vectors.py``
+from random information bits, the scrambler of the model and random row and
+block flags. It holds a flush in the middle of a block with tile rows after
+it, a stop, and tile rows that must be discarded, and the test compares
+every host beat and flag that leaves the FIFO.
