@@ -77,7 +77,7 @@ SYNTH_MODEL ?= 1
 # one (SYNTH_BUDGET). OpenSTA's timing model takes one timing of the whole
 # netlist per input pin, which a unit with thousands of input bits and
 # hundreds of thousands of cells does not finish in hours. Such a box is
-# timed as a cell of its pins alone, a stub that OpenSTA writes from the port
+# timed as a cell of its pins alone, a stub written from the port
 # declarations of its netlist, and its pins get the budgets of the unit
 # constraints in reverse: an input is due, and an output valid, at 0.6 of the
 # period, because the unit was timed with 0.4 of the period outside each of
@@ -85,6 +85,10 @@ SYNTH_MODEL ?= 1
 # against its own budget.
 SYNTH_BUDGET ?=
 SYNTH_BUDGET_SHARE := 0.4
+
+# Each input pin of a stub loads its driver with about one register data pin
+# (fF), because the logic behind it is not seen.
+SYNTH_BUDGET_LOAD := 0.5
 
 # Modules kept whole in a run (SYNTH_KEEP) are built once each, whatever
 # their number of instances. synth-time times each of them alone from the
@@ -221,14 +225,8 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	       inside && $$1 ~ /^(input|output|inout)$$/ { print } \
 	       inside && $$1 == "endmodule" { print; inside = 0 }' $${pair#*:} > $$stub.v; \
 	  grep -qE '^[[:space:]]*(input|output)' $$stub.v || { echo "synth: FAILED, no ports of $$module in $${pair#*:}"; exit 1; }; \
-	  printf '%s\n' "read_liberty $(call SYNTH_PLAIN,$(filter %INVBUF%,$(SYNTH_LIBS_SS)))" \
-	    "read_verilog $$stub.v" "link_design $$module" \
-	    "write_timing_model -library_name $${module}_pins $$stub.lib" "exit" > $$stub.tcl; \
-	  $(SYNTH_LIMIT) sta -no_init -no_splash -exit $$stub.tcl > $$stub.rpt 2>&1 \
-	    || { cat $$stub.rpt; echo "synth: FAILED, no stub of $$module"; exit 1; }; \
-	  test -s $$stub.lib || { echo "synth: FAILED, no stub of $$module"; exit 1; }; \
-	  ! grep -E '^(Error|Warning)' $$stub.rpt | grep -v '^Warning 1212:' \
-	    || { echo "synth: FAILED, stub of $$module ($$stub.rpt)"; exit 1; }; \
+	  awk -v cell=$$module -v load=$(SYNTH_BUDGET_LOAD) -f tools/synth_stub.awk $$stub.v > $$stub.lib; \
+	  grep -q "cell ($$module)" $$stub.lib || { echo "synth: FAILED, no stub of $$module"; exit 1; }; \
 	done
 
 	@# Setup and hold at both corners on the netlist, its figures, and a
