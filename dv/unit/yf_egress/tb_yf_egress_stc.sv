@@ -137,6 +137,11 @@ module tb_yf_egress_stc;
     repeat (count) @(posedge clk);
   endtask
 
+  // Inputs change on the falling edge, one record after the other.
+  task automatic settle(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
   task automatic drive_stream();
     int             file;
     string          op;
@@ -149,33 +154,34 @@ module tb_yf_egress_stc;
 
     file = $fopen({vector_dir, "/tiles.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/tiles.txt", vector_dir);
+    @(negedge clk);
     while ($fscanf(file, "%s %d %d %d %d %h %h", op, gap, arg, first, block_fail, row_fail, info)
            == 7) begin
-      idle(gap);
+      settle(gap);
       case (op)
         "T": begin
-          tile_valid      <= 1'b1;
-          tile_first      <= first[0];
-          tile_block_fail <= block_fail[0];
-          tile_row_fail   <= row_fail[STC_TILE-1:0];
-          tile_info       <= info;
-          idle(1);
-          tile_valid      <= 1'b0;
-          tile_first      <= 1'bx;
-          tile_block_fail <= 1'bx;
-          tile_row_fail   <= 'x;
-          tile_info       <= 'x;
+          tile_valid      = 1'b1;
+          tile_first      = first[0];
+          tile_block_fail = block_fail[0];
+          tile_row_fail   = row_fail[STC_TILE-1:0];
+          tile_info       = info;
+          settle(1);
+          tile_valid      = 1'b0;
+          tile_first      = 1'bx;
+          tile_block_fail = 1'bx;
+          tile_row_fail   = 'x;
+          tile_info       = 'x;
         end
         "F": begin
-          flush <= 1'b1;
-          idle(1);
-          flush <= 1'b0;
+          flush = 1'b1;
+          settle(1);
+          flush = 1'b0;
         end
         "S": begin
-          run <= 1'b0;
-          idle(arg);
-          run <= 1'b1;
-          idle(1);
+          run = 1'b0;
+          settle(arg);
+          run = 1'b1;
+          settle(1);
         end
         default: $fatal(1, "unknown record '%s'", op);
       endcase
