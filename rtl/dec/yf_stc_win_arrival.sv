@@ -186,8 +186,9 @@ module yf_stc_win_arrival
     end
   end
 
-  // a beat of at most 952 bits completes at most one tile row
-  assign complete = hold_valid_r && (row_base < 9'(STW_FRAME_ROWS)) &&
+  // A beat of at most 952 bits completes at most one tile row. The 2,584 pad
+  // bits after tile row 255 start on a ring boundary and never complete one.
+  assign complete = hold_valid_r &&
       ((fill_base < FILL_W'(STW_ROW_W) && fill_end >= (FILL_W + 1)'(STW_ROW_W)) ||
        fill_end >= (FILL_W + 1)'(STW_RING_W));
 
@@ -283,6 +284,11 @@ module yf_stc_win_arrival
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_beat |-> ((i_ham_valid + 1'b1) & i_ham_valid) == '0)
   else $error("yf_stc_win_arrival: codeword slots not filled from slot 0");
+
+  a_rows_of_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      complete |-> row_base < 9'(STW_FRAME_ROWS))
+  else $error("yf_stc_win_arrival: tile row completed past the end of the frame");
 
 `ifndef FORMAL
   a_pending_known :
