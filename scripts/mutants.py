@@ -410,17 +410,26 @@ equiv_status -assert
 """
 
 RESIZE = re.compile(r"Resizing cell port \S+ from (\d+) bits to (\d+) bits")
+NAMING = re.compile(r"^ *attribute \\src .*\n|^module \\(gold|gate)$", re.M)
 
 
 def prove_equivalent(row):
-    """Formal equivalence of the mutated module with the original one."""
-    gold_root = BUILD / "baseline"
-    gate_root = BUILD / row["id"]
-    modules = modules_in(gold_root / row["file"])
+    """Formal equivalence of the mutated modules with the original ones."""
+    named = re.match(r"equivalent in ([\w ]+):", row["note"])
+    modules = named[1].split() if named else modules_in(BUILD / "baseline" / row["file"])[:1]
     if not modules:
         return False, "no module in the mutated file"
-    module = modules[0]
-    work = gate_root / "equivalence"
+    for module in modules:
+        proved, reason = prove_module(row, module)
+        if not proved:
+            return False, reason
+    return True, f"proved equivalent to the original {' and '.join(modules)}"
+
+
+def prove_module(row, module):
+    gold_root = BUILD / "baseline"
+    gate_root = BUILD / row["id"]
+    work = gate_root / "equivalence" / module
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     env = dict(os.environ, TMPDIR="/tmp")
@@ -461,6 +470,11 @@ def prove_equivalent(row):
             if int(narrow) < int(wide):
                 return False, "equivalence not proven, a black box port drops bits"
 
+    # two reads that give the same netlist, source lines aside, need no solver
+    netlists = [NAMING.sub("", (work / f"{side}.il").read_text()) for side in reads]
+    if netlists[0] == netlists[1]:
+        return True, f"reads as the same netlist as the original {module}"
+
     (work / "equivalence.ys").write_text(EQUIVALENCE.format(gold=work / "gold.il",
                                                             gate=work / "gate.il"))
     process = yosys("equivalence")
@@ -491,7 +505,7 @@ def run(options):
 
     mutants = [Mutant(row, tests.get(row["test"]), baseline, options.timeout) for row in rows]
     proving = [mutant for mutant in mutants
-               if mutant.test and mutant.row["note"].startswith("equivalent:")]
+               if mutant.test and mutant.row["note"].startswith("equivalent")]
 
     # longest first, and a later seed of a row only after the earlier ones survived
     jobs = sorted(((-history.get(mutant.test["name"], 600.0 if mutant.test["top"] == "tb_top"
