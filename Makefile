@@ -16,7 +16,7 @@ FILELIST ?= rtl/yf_top.f
 WAIVERS  ?= rtl/lint/yf_top.vlt
 
 # built units that yf_top does not instantiate yet, as top:list
-LINT_UNITS ?= yf_bch_hd_stc:rtl/dec/yf_bch_hd_stc.f yf_ham_sd:rtl/dec/yf_ham_sd.f
+LINT_UNITS ?=
 
 # =============================================================================
 # Test options
