@@ -54,8 +54,11 @@ yet.
      - serious
      - Seven block buffers. The arriving block reuses the oldest buffer
        behind the egress read.
-     - Not built yet, because the staircase mode is not built. Planned:
-       staircase full-rate run of 20,000 beats and the pointer proof.
+     - ``stc_rx_full_rate`` takes one LLR beat in every cycle for 20,000
+       cycles with no drop and compares every host beat with the model.
+       ``formal/stc_win`` proves without a bound that decodes stay behind
+       the arrival, egress behind the last decodes, and the arrival behind
+       egress, and the window asserts the same in simulation.
    * - 4
      - After a bit slip the receiver relocks onto a transmitter that never
        restarted. Zero history is then wrong, and wrong bits could leave
@@ -63,7 +66,9 @@ yet.
      - serious
      - Every host beat holding bits of rows R0 to R0+20 after a reset or
        relock (staircase, the first block) is flagged by row index.
-     - ``rx_recovery_slip`` at the top level. ``brd_dec`` and the model check
+     - ``rx_recovery_slip`` at the top level, and ``stc_rx_recovery_slip``
+       in staircase mode, where block 0 of the new lock is flagged.
+       ``brd_dec`` and the model check
        that rows 0 to 20 of every lock are flagged. ``brd_dec_relock`` checks
        that after a flush the decoder again takes zero, certain history, on a
        relock to a transmitter that restarted.
@@ -74,8 +79,10 @@ yet.
      - A pilot check on every locked beat declares loss of signal within a
        few beats and flushes before those rows reach the host.
      - ``rxfrm_outage_zero``, ``rxfrm_outage_random`` and
-       ``rxfrm_outage_valid`` on the framer, and ``rx_recovery_zero``,
-       ``rx_recovery_random`` and ``rx_recovery_valid`` at the top level.
+       ``rxfrm_outage_valid`` on the framer, ``stc_rx_recovery_los`` at the
+       top level in staircase mode, and ``rx_recovery_zero``,
+       ``rx_recovery_random`` and ``rx_recovery_valid`` at the top level in
+       ``make regress``.
    * - 6
      - Signal fail cleared during an outage because no output means no
        corrected bits.
@@ -288,8 +295,8 @@ The staircase window document was reviewed before its RTL in the same way.
 The reader rebuilt every tile access of the document over 40 blocks from
 start-up and across frame boundaries, and found no bank clash, no ring
 overrun and no missed limit. The findings are given in the following table.
-The RTL of the staircase window is not built yet, so the checks named below
-are those of the schedule checker, and the tests are still to be written.
+The checks named below are those of the schedule checker and of the tests
+written once the window was built.
 
 .. list-table::
    :header-rows: 1
@@ -309,7 +316,10 @@ are those of the schedule checker, and the tests are still to be written.
        is complete once the tile row holding its last bits has been read,
        and interface section 9.4 says so.
      - ``make schedule`` flushes a second lock at beat 156 of period 18 and
-       checks that every complete host beat leaves.
+       checks that every complete host beat leaves. ``stc_dec_flush`` checks
+       every tile row handed over after a flush, and ``stc_rx_mode_change``
+       checks at the top level that the complete host beats of the old lock
+       leave.
    * - 25
      - A decode that located an error in one of the two zero rows dropped
        that flip and applied the others, so a weight-8 miscorrection left
@@ -317,7 +327,9 @@ are those of the schedule checker, and the tests are still to be written.
      - minor
      - A locator on a known-zero or history bit rejects the decode, and
        nothing is written. The model does the same.
-     - The block-level model (``make ber-stc``). No RTL test yet.
+     - The block-level model (``make ber-stc``), which ``stc_dec_awgn`` and
+       ``stc_rx_errors`` follow bit for bit. A copy of the window without
+       the known-zero rejection fails ``stc_dec_flush``.
    * - 26
      - The document gave egress reads up to beat 302, but the 286-beat
        period reads tile row 31 in beat 304.
@@ -338,15 +350,19 @@ are those of the schedule checker, and the tests are still to be written.
      - minor
      - The flush clears the valid pipeline of ``yf_ham_sd``, and arrival
        positions count from the framer's frame start.
-     - Not covered yet. The checker does not model the Hamming decoder.
+     - ``stc_dec_relock`` starts a new lock in the cycle after the flush and
+       compares every tile row of it with the model.
    * - 29
      - Interface section 9.6 gave the braided latency bound for both modes.
      - minor
      - The bound is given per mode, 512 and 2,304 cycles.
-     - ``make schedule`` measures 1,792 cycles for the staircase window.
+     - ``make schedule`` measures 1,792 cycles for the staircase window, and
+       ``stc_rx_full_rate`` measures 1,754 to 1,786 cycles from line in to
+       host out.
    * - 30
      - The staircase flag and counter rules stood only in the window
        document, from which no model is written.
      - minor
      - Interface sections 7.6 and 9.5 give them.
-     - None until the staircase receive direction is built.
+     - ``stc_rx_clean`` and ``stc_rx_errors`` compare every host beat flag
+       and the counter snapshots with the staircase receive model.
