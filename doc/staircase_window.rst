@@ -301,8 +301,10 @@ Registers                      Size                             Bits
 =============================  ===============================  ==========
 Sign delay                     6 beats of 8 x 128 signs, slot   6,288
                                valid bits and word index
-Codeword output register       8 x 119 decisions and signs,     2,074
-                               parity and pad counts per slot
+Codeword output register       8 x 128 decisions and signs,     2,124
+                               valid, pad position, block and
+                               start per slot, beat length
+Count stage                    parity and pad counts per slot   169
 Arrival tile rows              2 tile rows of decisions and 2   32,640
                                of signs
 Parity and pad counts          2 x 16 bits for each of 8        256
@@ -323,7 +325,9 @@ Egress tile rows               3 tile rows of information bits  22,944
 The decoder input registers are the first stage of ``yf_bch_hd_stc``. The
 reject flags of an issue are taken from the decoder outputs in the beat of
 the result registers into a write register and written in the next cycle,
-so the result registers hold the words alone. The egress tile
+so the result registers hold the words alone. The write register ends
+``yf_stc_win_decode``, so that the known-zero check is not followed by the
+write decode of the flags in the same cycle. The egress tile
 rows of the table are placed in ``yf_egress``.
 
 5.3 Parameters
@@ -667,13 +671,14 @@ Module                    Content
 ``yf_stc_win``            window top
 ``yf_stc_win_pkg``        constants, issue and access records, tile rotation, remainders
 ``yf_stc_win_arrival``    sign delay, codeword output register, assembly ring and fill
-                          pointer, parity and pad counts per block position
+                          pointer, count stage, parity and pad counts per block position
 ``yf_stc_win_timing``     periods, windows, issue pipeline, bank classes, waiting tile
                           rows, arrival and egress slots, pointer assertions
 ``yf_stc_win_banks``      128 D banks and 32 G banks with their access select and the
                           rotation of the written tile lines
 ``yf_stc_win_decode``     read registers, rotation, carry columns, 16 ``yf_bch_hd_stc``,
-                          known-zero reject, result, column hold and column write registers
+                          known-zero reject, result, reject write, column hold and column
+                          write registers
 ``yf_stc_win_final``      reject flags, egress read stages, syndrome accumulators, flags,
                           counts and hand-over registers
 ========================  ==================================================================
@@ -684,7 +689,11 @@ both classes of its block parity, so the free banks of section 4.3 are
 found from a four-bit vector of busy classes. The assembly ring holds two
 tile rows and places the codewords of a beat at the fill pointer, which is
 staircase bit ``n mod 16320`` of the frame, so a tile row lies at a fixed
-position in its half.
+position in its half. The pointer counts in units of 17 bits, a factor of
+the codeword, tile row and ring lengths, so the placement rotates to 960
+positions only. The parity and pad bits of a beat are counted in the
+count stage after the codeword output register and added to their block
+positions one beat later.
 
 12.2 Hand-over and latency
 --------------------------

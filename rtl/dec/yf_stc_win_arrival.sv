@@ -31,8 +31,8 @@ module yf_stc_win_arrival
 );
 
   localparam int unsigned BEAT_BITS = HAM_WORDS * HAM_K;  // 952
-  localparam int unsigned FILL_W = $clog2(STW_RING_W);  // 14
   localparam int unsigned WORD_COUNT_W = $clog2(HAM_N + 1);
+  localparam int unsigned BEAT_COUNT_W = WORD_COUNT_W + $clog2(HAM_WORDS);
 
   // ===========================================================================
   // Sign delay
@@ -74,29 +74,28 @@ module yf_stc_win_arrival
   // ===========================================================================
   // Codeword register
   // ===========================================================================
-  // Parity and pad bits count where the decision differs from the channel
-  // sign. A pad bit carries +15, so its sign is 0.
-  logic [HAM_WORDS-1:0][HAM_N-1:0] count_mask;
-  logic [HAM_WORDS-1:0][2:0]       word_block;
-  logic [HAM_WORDS-1:0]            word_opens;
+  // Codeword, tile row and ring lengths are all multiples of 17 bits, so the
+  // fill pointer counts in units of 17 and the ring rotates only to those
+  // positions, in 10 mux levels.
+  localparam int unsigned FILL_UNIT  = 17;
+  localparam int unsigned ROW_UNITS  = STW_ROW_W / FILL_UNIT;  // 480
+  localparam int unsigned RING_UNITS = STW_RING_W / FILL_UNIT;  // 960
+  localparam int unsigned WORD_UNITS = HAM_K / FILL_UNIT;  // 7
+  localparam int unsigned FILL_W     = $clog2(RING_UNITS);  // 10
+
+  // Parity and pad bits are counted after the codeword register, which
+  // keeps the parity bits and the pad position of each word.
+  logic [HAM_WORDS-1:0]      word_pad_all;
+  logic [HAM_WORDS-1:0]      word_pad_part;
+  logic [HAM_WORDS-1:0][2:0] word_block;
+  logic [HAM_WORDS-1:0]      word_opens;
 
   always_comb begin
     for (int unsigned s = 0; s < HAM_WORDS; s++) begin
       logic [HAM_WORD_INDEX_W-1:0] word;
-      word          = ham_index + HAM_WORD_INDEX_W'(s);
-      count_mask[s] = '0;
-      for (int unsigned b = HAM_K; b < HAM_N; b++) begin
-        count_mask[s][b] = 1'b1;
-      end
-      for (int unsigned b = 0; b < HAM_K; b++) begin
-        if (word > HAM_WORD_INDEX_W'(STW_PAD_WORD) ||
-            (word == HAM_WORD_INDEX_W'(STW_PAD_WORD) && b >= STW_PAD_BIT)) begin
-          count_mask[s][b] = 1'b1;
-        end
-      end
-      if (!ham_valid[s]) begin
-        count_mask[s] = '0;
-      end
+      word             = ham_index + HAM_WORD_INDEX_W'(s);
+      word_pad_all[s]  = word > HAM_WORD_INDEX_W'(STW_PAD_WORD);
+      word_pad_part[s] = word == HAM_WORD_INDEX_W'(STW_PAD_WORD);
 
       word_block[s] = '0;
       word_opens[s] = (word == '0);
@@ -116,18 +115,24 @@ module yf_stc_win_arrival
   logic [BEAT_BITS-1:0]                     hold_hard_r;
   logic [BEAT_BITS-1:0]                     hold_sign_r;
   logic [HAM_WORDS-1:0]                     hold_slot_r;
-  logic [HAM_WORDS-1:0][WORD_COUNT_W-1:0]   hold_ones_r;
-  logic [HAM_WORDS-1:0][WORD_COUNT_W-1:0]   hold_zeros_r;
+  logic [HAM_WORDS-1:0][HAM_PARITY_W-1:0]   hold_parity_hard_r;
+  logic [HAM_WORDS-1:0][HAM_PARITY_W-1:0]   hold_parity_sign_r;
+  logic [HAM_WORDS-1:0]                     hold_counted_r;
+  logic [HAM_WORDS-1:0]                     hold_pad_all_r;
+  logic [HAM_WORDS-1:0]                     hold_pad_part_r;
   logic [HAM_WORDS-1:0][2:0]                hold_block_r;
   logic [HAM_WORDS-1:0]                     hold_opens_r;
+  logic [   FILL_W-1:0]                     hold_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       hold_valid_r <= 1'b0;
       hold_slot_r  <= '0;
+      hold_step_r  <= '0;
     end else if (i_beat) begin
       hold_valid_r <= (i_ham_valid != '0);
       hold_slot_r  <= i_ham_valid;
+      hold_step_r  <= FILL_W'(WORD_UNITS * $countones(i_ham_valid));
     end
   end
 
@@ -137,10 +142,13 @@ module yf_stc_win_arrival
       for (int unsigned s = 0; s < HAM_WORDS; s++) begin
         hold_hard_r[HAM_K*s+:HAM_K] <= i_ham_word[s][HAM_K-1:0];
         hold_sign_r[HAM_K*s+:HAM_K] <= ham_sign[s][HAM_K-1:0];
-        hold_ones_r[s]  <= WORD_COUNT_W'($countones(i_ham_word[s] & ~ham_sign[s] & count_mask[s]));
-        hold_zeros_r[s] <= WORD_COUNT_W'($countones(~i_ham_word[s] & ham_sign[s] & count_mask[s]));
-        hold_block_r[s] <= word_block[s];
-        hold_opens_r[s] <= word_opens[s];
+        hold_parity_hard_r[s] <= i_ham_word[s][HAM_N-1:HAM_K];
+        hold_parity_sign_r[s] <= ham_sign[s][HAM_N-1:HAM_K];
+        hold_counted_r[s]     <= ham_valid[s];
+        hold_pad_all_r[s]     <= word_pad_all[s];
+        hold_pad_part_r[s]    <= word_pad_part[s];
+        hold_block_r[s]       <= word_block[s];
+        hold_opens_r[s]       <= word_opens[s];
       end
     end
   end
@@ -149,7 +157,20 @@ module yf_stc_win_arrival
   // Assembly ring
   // ===========================================================================
   // Two tile rows of decisions and of signs. Staircase bit n of a frame lies
-  // at ring position n mod 16320, counted by the fill pointer.
+  // at ring position n mod 16320, which the fill pointer counts in units.
+  function automatic logic [STW_RING_W-1:0] rotate_units(logic [STW_RING_W-1:0] value,
+                                                         logic [FILL_W-1:0] units);
+    logic [STW_RING_W-1:0] result;
+    result = value;
+    for (int unsigned i = 0; i < FILL_W; i++) begin
+      if (units[i]) begin
+        result = (result << ((FILL_UNIT << i) % STW_RING_W)) |
+            (result >> (STW_RING_W - ((FILL_UNIT << i) % STW_RING_W)));
+      end
+    end
+    return result;
+  endfunction
+
   logic [STW_RING_W-1:0] ring_hard_r;
   logic [STW_RING_W-1:0] ring_sign_r;
   logic [    FILL_W-1:0] fill_r;
@@ -158,7 +179,6 @@ module yf_stc_win_arrival
   logic [    FILL_W-1:0] fill_base;
   logic [      FILL_W:0] fill_end;
   logic [    FILL_W-1:0] fill_next;
-  logic [    FILL_W-1:0] fill_step;
   logic [           8:0] row_base;
   logic                  complete;
   logic [STW_RING_W-1:0] place_mask;
@@ -170,17 +190,15 @@ module yf_stc_win_arrival
   assign row_base  = hold_first_r ? '0 : row_r;
 
   always_comb begin
-    fill_step = '0;
     beat_mask = '0;
     for (int unsigned s = 0; s < HAM_WORDS; s++) begin
       if (hold_slot_r[s]) begin
-        fill_step = fill_step + FILL_W'(HAM_K);
         beat_mask[HAM_K*s+:HAM_K] = '1;
       end
     end
-    fill_end = (FILL_W + 1)'(fill_base) + (FILL_W + 1)'(fill_step);
-    if (fill_end >= (FILL_W + 1)'(STW_RING_W)) begin
-      fill_next = FILL_W'(fill_end - (FILL_W + 1)'(STW_RING_W));
+    fill_end = (FILL_W + 1)'(fill_base) + (FILL_W + 1)'(hold_step_r);
+    if (fill_end >= (FILL_W + 1)'(RING_UNITS)) begin
+      fill_next = FILL_W'(fill_end - (FILL_W + 1)'(RING_UNITS));
     end else begin
       fill_next = FILL_W'(fill_end);
     end
@@ -189,19 +207,13 @@ module yf_stc_win_arrival
   // A beat of at most 952 bits completes at most one tile row. The 2,584 pad
   // bits after tile row 255 start on a ring boundary and never complete one.
   assign complete = hold_valid_r &&
-      ((fill_base < FILL_W'(STW_ROW_W) && fill_end >= (FILL_W + 1)'(STW_ROW_W)) ||
-       fill_end >= (FILL_W + 1)'(STW_RING_W));
+      ((fill_base < FILL_W'(ROW_UNITS) && fill_end >= (FILL_W + 1)'(ROW_UNITS)) ||
+       fill_end >= (FILL_W + 1)'(RING_UNITS));
 
   always_comb begin
-    logic [STW_RING_W-1:0] wide_mask;
-    logic [STW_RING_W-1:0] wide_hard;
-    logic [STW_RING_W-1:0] wide_sign;
-    wide_mask  = STW_RING_W'(beat_mask);
-    wide_hard  = STW_RING_W'(hold_hard_r & beat_mask);
-    wide_sign  = STW_RING_W'(hold_sign_r & beat_mask);
-    place_mask = (wide_mask << fill_base) | (wide_mask >> (STW_RING_W - 32'(fill_base)));
-    place_hard = (wide_hard << fill_base) | (wide_hard >> (STW_RING_W - 32'(fill_base)));
-    place_sign = (wide_sign << fill_base) | (wide_sign >> (STW_RING_W - 32'(fill_base)));
+    place_mask = rotate_units(STW_RING_W'(beat_mask), fill_base);
+    place_hard = rotate_units(STW_RING_W'(hold_hard_r & beat_mask), fill_base);
+    place_sign = rotate_units(STW_RING_W'(hold_sign_r & beat_mask), fill_base);
   end
 
   always_ff @(posedge i_clk) begin
@@ -233,6 +245,76 @@ module yf_stc_win_arrival
   // ===========================================================================
   // Parity and pad counts per block
   // ===========================================================================
+  // slot counts summed as a tree
+  function automatic logic [BEAT_COUNT_W-1:0] beat_sum(
+      logic [HAM_WORDS-1:0][BEAT_COUNT_W-1:0] terms);
+    logic [HAM_WORDS-1:0][BEAT_COUNT_W-1:0] level;
+    level = terms;
+    for (int unsigned depth = 1; depth <= $clog2(HAM_WORDS); depth++) begin
+      for (int unsigned i = 0; i < (HAM_WORDS >> depth); i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Count stage. Bits count where the decision differs from the channel
+  // sign, and a pad bit carries +15, so its sign is 0.
+  logic [HAM_WORDS-1:0][HAM_N-1:0] ones_bits;
+  logic [HAM_WORDS-1:0][HAM_N-1:0] zeros_bits;
+
+  always_comb begin
+    for (int unsigned s = 0; s < HAM_WORDS; s++) begin
+      logic [HAM_N-1:0] hard;
+      logic [HAM_N-1:0] sign;
+      logic [HAM_N-1:0] mask;
+      hard = {hold_parity_hard_r[s], hold_hard_r[HAM_K*s+:HAM_K]};
+      sign = {hold_parity_sign_r[s], hold_sign_r[HAM_K*s+:HAM_K]};
+      mask = '0;
+      for (int unsigned b = HAM_K; b < HAM_N; b++) begin
+        mask[b] = 1'b1;
+      end
+      for (int unsigned b = 0; b < HAM_K; b++) begin
+        if (hold_pad_all_r[s] || (hold_pad_part_r[s] && b >= STW_PAD_BIT)) begin
+          mask[b] = 1'b1;
+        end
+      end
+      if (!hold_counted_r[s]) begin
+        mask = '0;
+      end
+      ones_bits[s]  = hard & ~sign & mask;
+      zeros_bits[s] = ~hard & sign & mask;
+    end
+  end
+
+  logic                                   count_valid_r;
+  logic [HAM_WORDS-1:0]                   count_slot_r;
+  logic [HAM_WORDS-1:0][WORD_COUNT_W-1:0] count_ones_r;
+  logic [HAM_WORDS-1:0][WORD_COUNT_W-1:0] count_zeros_r;
+  logic [HAM_WORDS-1:0][2:0]              count_block_r;
+  logic [HAM_WORDS-1:0]                   count_opens_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      count_valid_r <= 1'b0;
+      count_slot_r  <= '0;
+    end else if (i_beat) begin
+      count_valid_r <= hold_valid_r;
+      count_slot_r  <= hold_slot_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat && hold_valid_r) begin
+      for (int unsigned s = 0; s < HAM_WORDS; s++) begin
+        count_ones_r[s]  <= WORD_COUNT_W'($countones(ones_bits[s]));
+        count_zeros_r[s] <= WORD_COUNT_W'($countones(zeros_bits[s]));
+      end
+      count_block_r <= hold_block_r;
+      count_opens_r <= hold_opens_r;
+    end
+  end
+
   // Entry b holds block b of the frame, from its first codeword until egress
   // of tile row 31. A block's first codeword restarts its entry.
   logic [7:0][STC_TILE_COUNT_W-1:0] parity_ones_r;
@@ -242,21 +324,25 @@ module yf_stc_win_arrival
     if (!i_rst_n) begin
       parity_ones_r  <= '0;
       parity_zeros_r <= '0;
-    end else if (i_beat && hold_valid_r) begin
+    end else if (i_beat && count_valid_r) begin
       for (int unsigned block = 0; block < STC_BLOCKS_PER_FRAME; block++) begin
-        logic [STC_TILE_COUNT_W-1:0] ones;
-        logic [STC_TILE_COUNT_W-1:0] zeros;
-        logic                        opens;
-        ones  = '0;
-        zeros = '0;
-        opens = 1'b0;
+        logic [HAM_WORDS-1:0][BEAT_COUNT_W-1:0] ones_terms;
+        logic [HAM_WORDS-1:0][BEAT_COUNT_W-1:0] zeros_terms;
+        logic [STC_TILE_COUNT_W-1:0]            ones;
+        logic [STC_TILE_COUNT_W-1:0]            zeros;
+        logic                                   opens;
+        ones_terms  = '0;
+        zeros_terms = '0;
+        opens       = 1'b0;
         for (int unsigned s = 0; s < HAM_WORDS; s++) begin
-          if (hold_slot_r[s] && hold_block_r[s] == 3'(block)) begin
-            ones  = ones + STC_TILE_COUNT_W'(hold_ones_r[s]);
-            zeros = zeros + STC_TILE_COUNT_W'(hold_zeros_r[s]);
-            opens = opens | hold_opens_r[s];
+          if (count_slot_r[s] && count_block_r[s] == 3'(block)) begin
+            ones_terms[s]  = BEAT_COUNT_W'(count_ones_r[s]);
+            zeros_terms[s] = BEAT_COUNT_W'(count_zeros_r[s]);
+            opens          = opens | count_opens_r[s];
           end
         end
+        ones  = STC_TILE_COUNT_W'(beat_sum(ones_terms));
+        zeros = STC_TILE_COUNT_W'(beat_sum(zeros_terms));
         if (opens) begin
           parity_ones_r[block]  <= ones;
           parity_zeros_r[block] <= zeros;

@@ -15,7 +15,7 @@ module yf_stc_win_decode
     input  tile_t      [    STW_TILES-1:0][1:0][1:0]    i_hard,
     output tile_line_t                                  o_row_write_tiles,
     output tile_line_t                                  o_column_write_tiles,
-    // reject flags of the issue whose results are captured
+    // reject flags of the issue captured in the cycle before
     output logic                                        o_reject_write,
     output logic       [              2:0]              o_reject_slot,
     output logic       [              4:0]              o_reject_q,
@@ -160,10 +160,36 @@ module yf_stc_win_decode
     end
   end
 
-  assign o_reject_write = i_beat && out_valid[0];
-  assign o_reject_slot  = result_issue.slot;
-  assign o_reject_q     = result_issue.q;
-  assign o_reject       = reject;
+  // ===========================================================================
+  // Reject write register
+  // ===========================================================================
+  // The flags come from the decoder outputs and the known-zero check, so
+  // they are registered here, before the write decode of the 3,072 flags.
+  logic                reject_write_r;
+  logic [         2:0] reject_slot_r;
+  logic [         4:0] reject_q_r;
+  logic [DECODERS-1:0] reject_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reject_write_r <= 1'b0;
+    end else begin
+      reject_write_r <= i_beat && out_valid[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat && out_valid[0]) begin
+      reject_slot_r <= result_issue.slot;
+      reject_q_r    <= result_issue.q;
+      reject_r      <= reject;
+    end
+  end
+
+  assign o_reject_write = reject_write_r;
+  assign o_reject_slot  = reject_slot_r;
+  assign o_reject_q     = reject_q_r;
+  assign o_reject       = reject_r;
 
   // ===========================================================================
   // Row write

@@ -9,7 +9,7 @@ module yf_stc_win_final
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
     input  logic                                          i_clear,
-    // reject flags from the pair decodes
+    // registered reject flags from the pair decodes
     input  logic                                          i_reject_write,
     input  logic           [                 2:0]         i_reject_slot,
     input  logic           [                 4:0]         i_reject_q,
@@ -55,37 +55,15 @@ module yf_stc_win_final
   // ===========================================================================
   // Each decode of a pair overwrites its flags, so after the fifth decode a
   // slot holds the last decode of every component until egress of its block.
-  // The flags come from the decoder outputs and the known-zero check, so
-  // they are registered before the write decode of the 3,072 flags.
-  logic                                    reject_write_r;
-  logic [                 2:0]             reject_slot_r;
-  logic [                 4:0]             reject_q_r;
-  logic [    STW_DECODERS-1:0]             reject_bits_r;
   logic [STW_PAIR_SLOTS-1:0][STC_ROWS-1:0] reject_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reject_write_r <= 1'b0;
-    end else begin
-      reject_write_r <= i_reject_write;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_reject_write) begin
-      reject_slot_r <= i_reject_slot;
-      reject_q_r    <= i_reject_q;
-      reject_bits_r <= i_reject;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       reject_r <= '0;
-    end else if (reject_write_r) begin
+    end else if (i_reject_write) begin
       for (int unsigned s = 0; s < STW_PAIR_SLOTS; s++) begin
-        if (reject_slot_r == 3'(s)) begin
-          reject_r[s][STC_TILE*reject_q_r+:STC_TILE] <= reject_bits_r;
+        if (i_reject_slot == 3'(s)) begin
+          reject_r[s][STC_TILE*i_reject_q+:STC_TILE] <= i_reject;
         end
       end
     end
