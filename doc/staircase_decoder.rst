@@ -226,28 +226,50 @@ reset cycle and the latency of six cycles with constant inputs, and holds
 5. Area and timing
 ==================
 
-Each engine was synthesized alone with the unit constraints, its list
-reading ``rtl/pkg/yf_pkg.f`` and ``rtl/common/yf_common.f`` ahead of its own
-list. The results at the slow corner are given in the following table, with
-the figures of ``syn/README.rst`` section 4. Slacks are in ps and area in
-um2.
+Each engine and each part of the staircase window was synthesized alone
+with the unit constraints, its list reading ``rtl/pkg/yf_pkg.f`` and
+``rtl/common/yf_common.f`` ahead of its own list, by ``make synth-one
+SYNTH_TOP=<unit> SYNTH_FILES=<list> SYNTH_MODEL=0``. The window parts read
+``rtl/dec/yf_bch_hd_stc.f`` and the window files, and the decode part takes
+``yf_bch_hd_stc`` as a box with its own timing model (``SYNTH_BOXES``). The
+results are given in the following table, with the figures of
+``syn/README.rst`` section 5 (synthesis WNS, layout estimate, OpenSTA setup
+at the slow corner and hold at the fast corner). Slacks are in ps and area
+in um2.
 
-=================  ======  =======  ========  ==========  =====  =======  =========  ========
-Unit               WNS     TNS      Estimate  OpenSTA SS  Hold   Cells    Registers  Area
-=================  ======  =======  ========  ==========  =====  =======  =========  ========
-``yf_bch_hd_stc``  -184.5  -4,603   +3        +206.0      +2.3   33,609   6,359      4,541.9
-``yf_ham_sd``      -250.1  -62,254  +5        +323.7      +1.4   297,928  30,456     31,539.8
-=================  ======  =======  ========  ==========  =====  =======  =========  ========
+=========================  ========  ========  ==========  =====  =======  =========  ========
+Unit                       WNS       Estimate  OpenSTA SS  Hold   Cells    Registers  Area
+=========================  ========  ========  ==========  =====  =======  =========  ========
+``yf_bch_hd_stc``          -184.5    +3        +206.0      +2.3   33,609   6,359      4,541.9
+``yf_ham_sd``              -56.0     +11       +312.2      +0.2   301,054  30,112     31,527.7
+``yf_stc_win_timing``      +167.0    +26       +205.3      +3.4   952      236        118.5
+``yf_stc_win_arrival``     -469.7    -260      +11.8       +2.3   295,315  41,281     31,435.8
+``yf_stc_win_decode``      -417.2    +14       +38.4       +2.3   317,622  49,120     37,602.3
+``yf_stc_win_final``       -299.5    +6        +284.0      -3.0   423,946  67,796     56,736.9
+``yf_stc_win_banks``       -1,697.7  +1        -1,340.5    -50.0  329,778  0          30,492.0
+=========================  ========  ========  ==========  =====  =======  =========  ========
 
-Both rows were measured by ``make synth-one SYNTH_TOP=<unit>
-SYNTH_FILES=<list>``. Both meet 1739 ps by the estimate and by OpenSTA. In
-``yf_bch_hd_stc`` the negative WNS of the unbuffered netlist lies on nets of
-30 to 60 loads from ``D`` into its tables and from the multiplier into the
-table of ``Z^3 + Z + c``, and on the multiplier, locator tables and decision
-of the last stage. In ``yf_ham_sd`` it lies on a path of 26 cells, the last
-rank of the least reliable positions followed by the column lookup and the
-pattern syndromes, and on the smallest-metric tree. Neither engine has been
-through layout.
+The cell, register and area counts of the arrival, decode and final parts
+are those before their last change, which moved registers between them and
+left their totals about the same. The banks part also holds the 128
+``fakeram7_64x256`` and 32 ``fakeram7_256x256`` macros as cells of their
+Liberty files, 282,289 um2. The whole window did not fit the 4 GB allowed
+to one synthesis run, so it was run by parts, and with the 16 word decoders
+it comes to about 1.91 million cells, 260,000 registers and 229,000 um2 of
+logic.
+
+``yf_bch_hd_stc`` and ``yf_ham_sd`` meet 1739 ps by the estimate and by
+OpenSTA, and so do the timing, decode and final parts. In the banks part
+one gate drives the address pins of 16 macros without a buffer (1,683 ps
+alone), and the write data of G reaches the macro pins straight from the
+ports, which misses their hold time by 50 ps. Registered copies at the
+macro pins would need every access computed one beat early by the timing
+module. The arrival part misses the estimate on paths from the ring half
+select straight to the tile outputs. In ``yf_bch_hd_stc`` the negative WNS
+of the unbuffered netlist lies on nets of 30 to 60 loads from ``D`` into its
+tables and on the multiplier, locator tables and decision of the last stage.
+In ``yf_ham_sd`` it lies in stage 4, from the halves of the least reliable
+positions to the pattern bases. None of them has been through layout.
 
 In ``yf_bch_hd_stc``, 6,132 of the registers are the word delay of six
 stages. The 16 word decoders of the staircase window therefore take about
