@@ -966,11 +966,53 @@ module tb_top;
     $fdisplay(results, "status %0d 0x%0h", u_apb.access_cycle, data);
   endtask
 
-  task automatic test_rx_mode_switch();
-    logic   [31:0] ctrl_value;
+  // The access phase of the write and the cycle after it carry line beats,
+  // which the framer does not search.
+  task automatic rx_change_mode(input logic [31:0] ctrl_value);
+    log_status();
+    fork
+      u_apb.write(REG_CTRL, ctrl_value);
+      begin
+        while (!(apb_psel && apb_penable)) @(posedge clk);
+        check(line_rx_valid === 1'b1, "no line beat in the access phase of the mode change");
+        @(posedge clk);
+        check(line_rx_valid === 1'b1, "no line beat in the cycle after the mode change");
+      end
+    join
+    rx_log("mode", u_apb.access_cycle + 1);
+    reg_expect("CTRL after the mode change", REG_CTRL, ctrl_value);
+    wait_cycles(16);
+    log_status();
+  endtask
+
+  task automatic log_int_status();
+    logic [31:0] data;
+    reg_read(REG_INT_STATUS, data);
+    $fdisplay(results, "int_status %0d 0x%0h", u_apb.access_cycle, data);
+  endtask
+
+  task automatic log_lock_losses();
     logic   [31:0] data;
     logic   [31:0] high;
     longint        snapshot_cycle;
+
+    u_apb.write(REG_CNT_CTRL, CNT_SNAPSHOT);
+    snapshot_cycle = u_apb.access_cycle;
+    reg_read(ADDR_LOCK_LOSSES_LO, data);
+    reg_read(ADDR_LOCK_LOSSES_LO + 4, high);
+    check(high == 0, "CNT_LOCK_LOSSES_HI is not zero");
+    $fdisplay(results, "lock_losses %0d %0d", snapshot_cycle, data);
+  endtask
+
+  task automatic clear_rx_causes();
+    u_apb.write(REG_INT_STATUS, INT_RX_ALL);
+    $fdisplay(results, "int_clear %0d", u_apb.access_cycle);
+  endtask
+
+  // The braided line runs on through staircase mode, which must not lock on
+  // it, so STATUS is polled there for two staircase frames.
+  task automatic test_rx_mode_switch();
+    int unsigned staircase_cycles;
 
     rx_test = 1'b1;
     runs = $fopen("rx_runs.txt", "w");
@@ -978,43 +1020,33 @@ module tb_top;
     rx_start(CTRL_RX_RUN);
     u_line_rx.enable = 1'b1;
 
-    for (int change = 0; change < 2; change++) begin
-      wait_rx_locked(400);
-      u_apb.write(REG_INT_STATUS, INT_RX_ALL);
-      $fdisplay(results, "int_clear %0d", u_apb.access_cycle);
+    // braided lock, then staircase in mid frame
+    wait_rx_locked(400);
+    clear_rx_causes();
 
-      // A lock is reached at a frame start, so this lands in mid frame.
-      wait_cycles(BRD_FRAME_BEATS + 400 + $urandom_range(0, 390));
-      log_status();
-      ctrl_value = change == 0 ? CTRL_RX_RUN | CTRL_MODE_ONE : CTRL_RX_RUN;
-      fork
-        u_apb.write(REG_CTRL, ctrl_value);
-        begin
-          while (!(apb_psel && apb_penable)) @(posedge clk);
-          check(line_rx_valid === 1'b1, "no line beat in the access phase of the mode change");
-          @(posedge clk);
-          check(line_rx_valid === 1'b1, "no line beat in the cycle after the mode change");
-        end
-      join
-      rx_log("mode", u_apb.access_cycle + 1);
-      reg_expect("CTRL after the mode change", REG_CTRL, ctrl_value);
-      wait_cycles(16);
-      log_status();
+    // A lock is reached at a frame start, so this lands in mid frame.
+    wait_cycles(BRD_FRAME_BEATS + 400 + $urandom_range(0, 390));
+    rx_change_mode(CTRL_RX_RUN | CTRL_MODE_ONE);
 
-      wait_rx_locked(400);
-      wait_cycles(BRD_FRAME_BEATS);
-      reg_read(REG_INT_STATUS, data);
-      $fdisplay(results, "int_status %0d 0x%0h", u_apb.access_cycle, data);
+    // staircase search on the braided line
+    staircase_cycles = 2 * STC_FRAME_BEATS + 600;
+    for (int polls = 0; polls < staircase_cycles / 256; polls++) begin
+      wait_cycles(256);
+      log_status();
     end
+    log_int_status();
+    log_lock_losses();
+    clear_rx_causes();
+
+    // back to braided, relock
+    rx_change_mode(CTRL_RX_RUN);
+    wait_rx_locked(400);
+    wait_cycles(BRD_FRAME_BEATS);
+    log_int_status();
 
     while (!u_line_rx.done) @(posedge clk);
     wait_rx_idle(1000);
-    u_apb.write(REG_CNT_CTRL, CNT_SNAPSHOT);
-    snapshot_cycle = u_apb.access_cycle;
-    reg_read(ADDR_LOCK_LOSSES_LO, data);
-    reg_read(ADDR_LOCK_LOSSES_LO + 4, high);
-    check(high == 0, "CNT_LOCK_LOSSES_HI is not zero");
-    $fdisplay(results, "lock_losses %0d %0d", snapshot_cycle, data);
+    log_lock_losses();
     rx_stop(0);
     wait_rx_idle(100);
     $display("line RX: %0d beats driven; host RX: %0d beats, %0d flagged", u_line_rx.beats_driven,

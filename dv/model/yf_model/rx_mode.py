@@ -79,6 +79,8 @@ def locked_at(model, cycle):
 # Check
 # =============================================================================
 def check(options):
+    from . import stc_rx
+
     report = base.Report()
     source = np.load("rx_source.npz")
     runs = base.read_runs("rx_runs.txt")
@@ -93,23 +95,35 @@ def check(options):
     end = int(max(stimulus_cycles.max(initial=0), out_cycle.max(initial=0),
                   max(c for _, c in runs))) + 2
     stimulus = base.stimulus_from(stimulus_cycles, beats, runs, end)
-    model = ModeFramerModel(rx.FramerConfig(), changes).run(stimulus)
+    model = stc_rx.ModeFramer(rx.FramerConfig(), changes, False)
+    model.run(stimulus)
     frames = base.lock_frames(model, source["bits"])
     host_beats = source["host"]
-    print("model: %s, locks in cycles %s, TX frames %s" % (
-        model.counts(), [lock["cycle"] for lock in model.locks], frames))
+    print("model: %s, locks in cycles %s (%s), TX frames %s" % (
+        model.counts(), [lock["cycle"] for lock in model.locks], ", ".join(model.lock_modes),
+        frames))
+
+    # The test starts braided, so every even change goes to staircase.
+    bounds = changes + [1 << 62]
+    to_staircase = [(bounds[n], bounds[n + 1]) for n in range(0, len(changes), 2)]
+    to_braided = [(bounds[n], bounds[n + 1]) for n in range(1, len(changes), 2)]
 
     # lock sequence of the model
     # The line stops before the receive direction, so a timeout LOS may follow.
     losses = [event for event in model.events if event.kind in ("loss", "los")]
     early = [event for event in losses if event.cycle <= int(stimulus_cycles.max(initial=0))]
     report.check(not early, "the model loses lock %d times on a clean line" % len(early))
-    report.check(len(model.locks) == len(changes) + 1, "%d locks for %d mode changes" % (
-        len(model.locks), len(changes)))
-    for index, change in enumerate(changes):
-        ended = [lock for lock in model.locks if lock.get("end") == "mode"]
-        report.check(index < len(ended) and ended[index]["end_cycle"] == change,
-                     "the mode change in cycle %d ends no lock of the model" % change)
+    report.check(all(mode == "braided" for mode in model.lock_modes),
+                 "the model locks in staircase mode on a braided line")
+    for change, following in to_staircase:
+        ended = [lock for lock in model.locks if lock.get("end_cycle") == change]
+        report.check(len(ended) == 1 and ended[0].get("end") == "mode",
+                     "the change to staircase in cycle %d ends no lock of the model" % change)
+        inside = [lock["cycle"] for lock in model.locks if change < lock["cycle"] < following]
+        report.check(not inside, "the model locks in cycles %s in staircase mode" % inside)
+    for change, following in to_braided:
+        report.check(not locked_at(model, change),
+                     "the model is locked at the change to braided in cycle %d" % change)
     for index, frame in enumerate(frames):
         report.check(frame is not None, "lock %d: no TX frame matches its first frame" % index)
 
@@ -124,13 +138,30 @@ def check(options):
     base.check_lost_at_end(report, pairs, skipped, unknown)
     base.check_stopped_output(report, runs, out_cycle)
     received = {beat.order for beat, _ in pairs}
-    for change in changes:
-        kept = [beat for beat in expected if beat.cycle < change - rx.LOSS_MARGIN and
+    for change, following in to_staircase:
+        kept = [beat for beat in expected if not beat.optional and
                 model.locks[beat.lock].get("end_cycle") == change]
         delivered = sum(beat.order in received for beat in kept)
-        print("mode change in cycle %d: %d of %d complete host beats of the old lock received" % (
-            change, delivered, len(kept)))
+        print("change to staircase in cycle %d: %d of %d complete host beats of the old lock "
+              "received" % (change, delivered, len(kept)))
         report.check(bool(kept), "no host beat of the lock ended in cycle %d" % change)
+        report.check(delivered == len(kept), "%d complete host beats of the lock ended in cycle "
+                     "%d not received" % (len(kept) - delivered, change))
+
+        # Only the old lock may still deliver, and only its beats already
+        # complete, which leave within the latency limit.
+        stray = [int(out_cycle[index]) for beat, index in pairs
+                 if change < out_cycle[index] <= following and
+                 (model.locks[beat.lock]["cycle"] > change or beat.cycle >= change)]
+        unmatched = set(range(len(out_cycle))) - {index for _, index in pairs}
+        stray += [int(out_cycle[index]) for index in unmatched
+                  if change < out_cycle[index] <= following]
+        late = [int(out_cycle[index]) for _, index in pairs
+                if change + base.LATENCY_LIMIT < out_cycle[index] <= following]
+        report.check(not stray, "host beats in cycles %s in staircase mode are not complete "
+                     "beats of the old lock" % stray[:5])
+        report.check(not late, "host beats in cycles %s more than %d cycles into staircase "
+                     "mode" % (late[:5], base.LATENCY_LIMIT))
 
     # data, flags and transmitter order
     history = rx.history_flags()
@@ -154,12 +185,12 @@ def check(options):
                  "%d times" % int((steps <= 0).sum()))
     print("%d beats compared with the model" % len(pairs))
 
-    # relock and clean output after every change
-    for change in changes:
+    # relock and clean output after every change back to braided
+    for change, _ in to_braided:
         relock = [lock["cycle"] for lock in model.locks if lock["cycle"] > change]
         clean = [int(out_cycle[index]) for beat, index in pairs
                  if model.locks[beat.lock]["cycle"] > change and not out_user[index]]
-        report.check(bool(relock), "no relock after the mode change in cycle %d" % change)
+        report.check(bool(relock), "no relock after the change to braided in cycle %d" % change)
         limit = base.RECOVERY_FRAMES * rx.FRAME_BEATS + base.LATENCY_LIMIT
         report.check(bool(clean) and clean[0] - change <= limit,
                      "clean output %s cycles after the mode change in cycle %d" % (
@@ -188,7 +219,8 @@ def check(options):
                      "INT_STATUS 0x%x in cycle %d, model loss of lock since cycle %d: %s" % (
                          value, when, since, lost))
     counted = readings.get("lock_losses", [])
-    report.check(len(counted) == 1, "%d CNT_LOCK_LOSSES readings, expected 1" % len(counted))
+    report.check(len(counted) == len(to_staircase) + 1, "%d CNT_LOCK_LOSSES readings, expected "
+                 "%d" % (len(counted), len(to_staircase) + 1))
     for when, value in counted:
         due = sum(event.cycle < when for event in losses)
         report.check(value == due, "CNT_LOCK_LOSSES reads %d in cycle %d, the model counts %d" % (
@@ -196,6 +228,15 @@ def check(options):
     report.check(len(readings.get("status", [])) >= 2 * len(changes),
                  "%d STATUS readings for %d mode changes" % (
                      len(readings.get("status", [])), len(changes)))
+    for change, following in to_staircase:
+        polls = [when for when, _ in readings.get("status", []) if change < when < following]
+        report.check(polls and polls[-1] - change >= 2 * stc_rx.FRAME_BEATS,
+                     "STATUS polled up to %s cycles into staircase mode, two staircase frames "
+                     "are %d" % (polls[-1] - change if polls else None, 2 * stc_rx.FRAME_BEATS))
+    reads = [when for when, _ in readings.get("int_status", [])]
+    for change, following in to_staircase:
+        report.check(any(change < when < following for when in reads),
+                     "INT_STATUS not read in staircase mode after cycle %d" % change)
 
     print("%d checks, %d failed" % (report.checks, report.failures))
     return 0 if report.failures == 0 and report.checks > 0 else 1
