@@ -9,10 +9,10 @@ Known issues
 1. Open items
 =============
 
-The following table lists every feature that is not built yet, every target
-that is not met or not measured, every test that is known to fail, and every
-weakness found so far. Each line gives the reason. Tests marked as known
-issues in ``dv/tests/*.list`` carry the same reason there.
+The following table lists every target that is not met or not measured,
+every test that is known to fail, and every weakness found so far. Each line
+gives the reason. Tests marked as known issues in ``dv/tests/*.list`` carry
+the same reason there.
 
 .. list-table::
    :header-rows: 1
@@ -20,29 +20,49 @@ issues in ``dv/tests/*.list`` carry the same reason there.
 
    * - Item
      - Reason
-   * - Staircase receive direction
-     - Not in the top level. The staircase frame search and codeword stream
-       of ``yf_rxfrm`` (``STAIRCASE`` off in ``yf_top``), ``yf_ham_sd`` and
-       ``yf_bch_hd_stc`` are built and pass their unit tests, and the
-       staircase window is specified with a checked schedule, but the window,
-       the staircase egress and the top-level wiring have no RTL. In mode 1
-       the receive direction still searches braided frames, and the
-       staircase counts of interface section 7.6 do not exist.
    * - Staircase flags near the threshold
-     - In the block-level model a rejected column component flags every row
-       of the previous block, so near the threshold most rows are flagged
+     - A rejected column component flags every row of the previous block
+       (interface section 9.5), so near the threshold most rows are flagged
        while few bits are wrong (22,047 of 37,888 rows at 13.9 dB with 50
        wrong bits of 18.1 M, ``make ber-stc BER_ARGS=--quick``). The full
        curve of ``doc/staircase_decoder.rst`` section 6 was measured before
        this rule and the rejection of known-zero corrections, and then left
        rows in error without a flag below 13.85 dB, because the errors and
        corrections of a component can add up to another codeword.
+   * - Staircase latency with line gaps
+     - With the line valid in every cycle each host beat position leaves at
+       the same latency in every frame (``stc_rx_full_rate``). With 10
+       percent line gaps (``stc_rx_clean``) 188 of the 1,912 host beat
+       positions left up to 3 cycles apart in two frames, counted from the
+       egress read of their last bits, because the egress sends at most one
+       host beat per cycle and a burst of tile rows queues behind earlier
+       beats. Interface section 9.6 asks for a fixed number of cycles per
+       position, so the staircase egress meets it only without gaps. The
+       tests check the latency only over gap-free spans.
+   * - Staircase window proof
+     - ``formal/stc_win`` proves the pointer order on the timing module
+       alone. Its harness computes tile-row completions from the frame
+       position rather than from the arrival's fill counter, takes the
+       egress read beats from the table of the schedule checker, and
+       assumes that line gaps add no state, which the proof file argues but
+       does not prove. Bank conflicts and data are checked by simulation
+       assertions and by ``make schedule`` only.
+   * - Staircase window registers
+     - The window keeps about 32,000 flops of egress read stages beyond the
+       register table of the reviewed schedule (``doc/staircase_window.rst``
+       section 5.2). The egress gearbox keeps three tile rows and relies on
+       the window never leaving more than two waiting, which only an
+       assertion checks, and its 16-cycle flush drain assumes the window's
+       hand-over of at most 4 cycles after a flush.
+   * - Staircase egress drops
+     - The staircase egress unit test never drops a beat at the output
+       FIFO. The drop rule in staircase mode is checked at the top level by
+       ``stc_rx_backpressure`` (532 drops, each followed by a flagged beat).
    * - Error injector in staircase mode
      - ``inject_stc`` compares a staircase line with inversions at 1e-3
-       with the model bit for bit, but the staircase receive direction is
-       not built, so no staircase loopback with inversions has been
-       decoded, and the staircase counts of interface section 7.6 do not
-       exist yet.
+       with the model bit for bit, but no test decodes an injected
+       staircase loopback, so the staircase receive counts under injection
+       are checked only on model-written lines.
    * - Injector gap distribution
      - The gaps between inversions of a lane are uniform over ``GAP_BASE``
        to ``GAP_BASE + 2^GAP_SPREAD - 1`` (interface section 7.7), not
@@ -50,16 +70,6 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        errors of the same rate. ``inject`` checks the count against a
        Poisson bound of four standard deviations, which is wider than the
        spread of such gaps.
-   * - ``rx_mode_switch`` after the window moved onto macros
-     - Known to fail. At each of its two mode changes the design drops 3 or
-       4 complete host beats whose last row was read out of the window with
-       the line beat 11 cycles before the change, which interface section
-       9.4 requires to be delivered. The hand-over from the window to the
-       egress now passes a capture register and the final check, so a row
-       read that close to the change is still inside the decoder when the
-       flush arrives. Every other receive test passes against the model.
-       Either the hand-over must be kept through a mode-change flush, or
-       the specification must give the longer drop window.
    * - Alarm decisions near an interval end
      - The model places a receive event within 100 cycles after and 16
        cycles before the cycle of the line beat that decides it, so an
@@ -68,6 +78,10 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        far from the counts, and only the intervals of the first lock and of
        the end of the injection are left open. The corrected-bit and
        failed-beat counts of an interval never saturate in simulation.
+   * - Mid-run counter snapshots
+     - A counter snapshot taken during traffic is compared with a range,
+       because the model places an event 16 cycles early to 100 cycles late.
+       Snapshots at the end of a run are compared exactly.
    * - Lane assignment of the line bits
      - Each lane carries sign and amplitude bits in equal share (interface
        section 4.3). The design choices of ``doc/decoder.rst`` section 7.3
@@ -80,22 +94,37 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        percent. Not adopted.
    * - Timing closure
      - By the netlist timing of synthesis (``syn/README.rst``), the output
-       FIFO misses 1739 ps by 789 ps in ``yf_egress`` and by 1,771 ps in the
-       top run, because the nets to the address and enable pins of its 17
-       macros are left unbuffered. The layout estimate passes by 30 ps, and
-       two attempts with copied address and enable registers made it worse.
-       The window lane was synthesized with its earlier banking only
-       (-6,299 ps), and the banking on ``fakeram7_64x256`` has not been
-       synthesized, so its timing is not known. The soft and hard engines,
-       the framer and the transmit units meet the clock by the estimate and
-       by the netlist timing. Input ports with a minimum delay of 0 show hold
-       violations of up to 18 ps before layout.
+       FIFO misses 1739 ps by 1,940 ps at the slow corner in ``yf_egress``
+       (``make synth-units``), because the read enable of its 17 macros
+       hangs on one gate. The layout estimate passes by 17 ps, and two
+       earlier attempts with copied address and enable registers made it
+       worse (best -788.7 ps). The bank part of the staircase window misses
+       by 1,340.5 ps, and its hold by 50 ps, for the same reason at the
+       address and write data pins of its macros
+       (``doc/staircase_decoder.rst`` section 5). Registered copies at the
+       pins need every access computed one beat early by the timing module,
+       which has not been tried, so these pins need buffer trees in layout
+       or that change. The arrival part of the staircase window misses the
+       layout estimate by 260 ps on paths from the ring half select to the
+       tile outputs after three runs. The batch select of the braided soft
+       stages misses by 20.1 ps (stage 3) and 8.7 ps (stages 1 and 2), and
+       the window lane misses the estimate by 146 ps. ``yf_ingress`` meets
+       the clock by 0.6 ps. Input ports with a minimum delay of 0 show hold
+       violations of up to 9.2 ps before layout.
+   * - Whole-design timing
+     - ``make synth`` synthesizes the units, the engines and every distinct
+       stage of the braided window lane (``syn/README.rst``), but OpenSTA
+       gave no result for the lane on its shell (stopped after 20 minutes of
+       CPU with 301,028 budgeted pins) or for the top (slow corner stopped
+       after 23 minutes, fast corner not started), so there is no
+       whole-design figure. This was the second attempt, after a timing
+       model of the lane that ran past 9 GB. The lane with ``H`` of
+       ``2C - 4`` entries has not been synthesized again.
    * - Window registers
      - The braided window keeps about 290 kbit of pipeline registers per
        lane outside its macros (``doc/braided_window.rst`` section 5.2),
-       twice the earlier banking. H is built with 10 entries for every
-       column rather than ``2C - 4``, so up to about 5,000 of its flops are
-       never written. The window lane file is 625 lines, at the house limit.
+       twice the earlier banking. The window lane file is 632 lines, above
+       the house limit of about 600.
    * - Window macro fill
      - The braided window uses 448 macros against the cap of 640, and 80
        percent of their beats, but only 49 percent of their words hold live
@@ -104,19 +133,35 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        lives about 60. Storing what a stage reads, which would cut the
        reads, widened the fields and needed more macros.
    * - Verilator build
-     - ``make test SIM=verilator`` builds the top-level testbench with the
-       engines as hierarchical blocks in 445 s and 1.8 GB with two jobs, and
-       923 s with four jobs on a loaded machine, just over the 15 minutes
-       aimed at. Every receive test passed in Verilator on the earlier
-       window. ``count_ones`` of ``yf_rxfrm_corr`` is inlined 4,096 times,
-       which gives 66 MB of C++. Coverage has not been collected.
+     - With the staircase decoder in the top, ``make test SIM=verilator``
+       built the top-level testbench in 1,086 s and 2.4 GB with two jobs
+       while the machine held a load average of 25 to 60, over the 15
+       minutes aimed at (``dv/tests/README.rst`` section 5). The braided
+       top took 872 s. The build was not timed on an idle machine, and
+       hierarchical blocks for the staircase engines did not shorten it.
+   * - ``rx_counters`` in the coverage build
+     - In the Verilator build with line coverage, whose host sink draws
+       another ready pattern, one host beat is flagged that the model leaves
+       unflagged (lock 1, frame 4, host beat 629, 152 cycles after a loss
+       of lock). The plain Verilator build and the simulator pass. Whether
+       the design or the model is wrong under that pattern is not settled.
+       Verilator draws every ``$urandom`` from one generator, so the sink's
+       pattern cannot be replayed in the simulator.
+   * - Coverage
+     - Measured in Verilator over the braided receive tests only, before
+       the staircase decoder was placed: 97.2 percent of lines and 93.4
+       percent of branches of ``yf_top``, with ``yf_stc_enc`` at 69 and 25
+       percent because those tests run no staircase traffic. The staircase
+       receive path has no coverage figure, and coverage is not part of
+       ``make check``.
    * - Engine enable fanout
      - The pipeline of each soft engine runs on a clock gated by its enable
        through ``yf_clk_gate``, which synthesis maps to the library's
        integrated clock gate, so the enable no longer reaches about 28,000
        register enables. The gated clocks have not been through layout.
        The elaboration check warns that the enable register clocks the
-       engines, because it takes the clock gate as a black box.
+       engines, because it takes the clock gate as a black box. The enable
+       of ``yf_ham_sd`` still reaches about 30,000 register enables.
    * - Soft engine tie rule
      - A change to the tie rule among equal best candidates never changes an
        output, so only an assertion checks it. Two planted faults in the
@@ -135,51 +180,47 @@ issues in ``dv/tests/*.list`` carry the same reason there.
        shown only by a testbench count of row counts in the 128 cycles
        after a flush. The expected drops and failed beats follow the host
        beats that were received, because the model has no timing of the
-       output FIFO.
+       output FIFO. ``tb_yf_regs`` leaves the tile-row count ports of the
+       staircase at zero, so those counts are checked at the top level only.
+   * - Shorter CI runs
+     - ``rx_clean`` runs four frames, so its check that a host beat position
+       keeps its latency from frame to frame sees 631 of the 999 positions
+       twice. ``rx_latency`` checks every position.
    * - Fixed-point loss
      - Measured in full on the idealised schedule (``make ber``) and in
        quick mode on the exact window schedule
        (``make ber-window BER_ARGS=--quick``). The full exact-schedule study
        has not been run.
-   * - Staircase decoder units outside the top level
-     - ``yf_bch_hd_stc`` and ``yf_ham_sd`` are not in ``rtl/yf_top.f``,
-       because the top does not instantiate them yet. ``make lint`` checks
-       each alone, ``make elab`` and ``make synth`` do not take them, and
-       their synthesis figures come from ``make synth-one`` runs given in
-       ``doc/staircase_decoder.rst``. ``yf_ham_sd`` takes about 31,500 um2
-       of logic, and its area has not been reduced.
-   * - Proof properties in the RTL
-     - The ring distance properties of the window proof are stated in the
-       proof harness only. The window RTL keeps its ring and timing
-       assertions, but the distance properties are not repeated as
-       concurrent assertions that the simulator runs.
-   * - Coverage
-     - Not collected yet. The testbenches build in Verilator for it.
    * - Layout and equivalence
      - ``make pnr`` does not exist yet. No layout or equivalence check has
        been run.
    * - Mutants
-     - 52 live rows. In the last full ``make mutants`` 43 rows were killed
-       and 5 proved equivalent by the Yosys equivalence flow on the mutated
-       module, because the loop pass that each adds only writes past the end
-       of an array. After that run ``m053`` and ``m061`` were proved
-       equivalent in the same way, ``m030`` and ``m042`` left the table
-       because their lines were rewritten (the RAM wrapper has no write mask
-       now, and the root tables of ``yf_bch_hd_t3`` are cleared whole), and
-       ``m060`` was waived. Two rows are waived: ``m022``, whose register is
-       always loaded before it is read, and ``m060``, whose extra generate
-       pass assigns past the end of two vectors, which the equivalence flow
-       cannot read. ``m027`` and ``m028`` left with the window control that
-       held their lines.
+     - 61 live rows, 30 in control logic. Eight are noted as equivalent,
+       because the loop pass that each adds only writes past the end of an
+       array, and ``make mutants`` proves each of them on the mutated
+       modules before anything is simulated. Where both copies elaborate to
+       the same netlist, source lines aside, that identity is the proof, and
+       otherwise the Yosys equivalence flow decides. ``m067`` lies in a
+       function of a package, and its note names the two window modules
+       that call it, which are both proved. Two rows are waived: ``m022``,
+       whose register is always loaded before it is read, and ``m060``,
+       whose extra generate pass assigns past the end of two vectors, which
+       the equivalence flow cannot read. ``m065`` left the table with the
+       frame-end guard of the staircase tile-row completion that held its
+       line. It survived every test, and the guard never decides, because
+       the 2,584 pad bits after tile row 255 start on a ring boundary and
+       never complete a tile row, so it was removed and an assertion now
+       checks that no tile row completes past the end of a frame.
    * - CI run time
-     - ``make check`` took 2383 s on a clean clone on the 8-core machine
-       (lint 605 s, test 1196 s, elab 75 s, formal 190 s and schedule 555 s
-       side by side, then mutants 1187 s), over the 30 minutes that it must
-       stay within. The mutants ran beside other runs of the machine, so
-       their figure is high. The tests took 8,032 CPU seconds, so on two
-       cores the tests alone take over an hour, and ``make check`` is
-       expected to take more than the 100 minutes allowed there. It has not been measured with two
-       cores. The longest tests (``rx_throughput``, ``alarm_sd``,
-       ``rx_mode_switch``, ``reset_domains``, ``rx_counters``) take 6 to 9
-       minutes each, and both window schedule checks take over 9 minutes
-       beside the tests.
+     - ``make check`` must end within 30 minutes on 8 cores and within
+       100 minutes on 2. The run of this release on a clean clone passed
+       every target in 2,457 s under ``taskset -c 2-7`` (six cores) while a
+       second run held the other two cores, so the 8-core figure is not
+       measured on its own and this one is over the 30 minutes. The 2-core
+       run at an earlier commit, on a machine loaded by other jobs, took
+       6,211 s, over the 100 minutes, and lost its lint to the
+       out-of-memory killer (``dv/tests/README.rst`` section 7). The tests
+       of this release take about 7,000 s of CPU time, so two free cores
+       are expected to need about 90 minutes, close to the limit. The tail
+       of the mutants is the 11-minute equivalence proof of ``m061``, and
+       Verilator lint of the top takes 5.6 GB.
