@@ -232,7 +232,7 @@ module yf_egress_gearbox
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // The decoder hands over its last row pair of a lock at most four cycles
+  // The decoder hands over its last row pair of a lock at most five cycles
   // after the flush, and the check allows eight. Only those row pairs may
   // join the incomplete host beat, and the next lock begins with a first row
   // pair, which empties it.
