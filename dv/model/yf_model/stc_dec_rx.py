@@ -136,13 +136,16 @@ class Window:
         left = self.blocks.pop(leaving - 1)
         block = self.blocks[leaving]
         final = stc_dec.is_codeword(components(left, block))
-        flags = self.rejected.pop(leaving) | ~final
+        rows = self.rejected.pop(leaving)
+        flags = rows | ~final
 
-        # Every row of the block holds one bit of each column component, so a
-        # column component that holds information bits and failed its last
-        # decode flags the whole block.
+        # An error left in the block lies in a failed row component, unless a
+        # failed column component holding information bits meets none. Then
+        # the whole block is flagged. The final checks are not known when the
+        # block starts to leave, so only the rejections decide this.
         column = self.rejected[leaving + 1][ZERO_ROWS:ZERO_ROWS + INFO_COLUMNS]
-        flags = flags | column.any()
+        if column.any() and not rows.any():
+            flags = np.ones(ROWS, dtype=bool)
         return leaving, block, flags
 
 
