@@ -314,8 +314,9 @@ Carry columns                  2 columns of 512                 1,024
 Result registers               16 words                         16,352
 Column hold                    14 columns of 512                7,168
 Column write register          one tile column                  8,192
-Reject flags                   6 pairs of 512 components and    3,097
-                               their write register
+Reject flags                   6 pairs of 512 components,       3,103
+                               their write register and one OR
+                               per pair
 Final syndrome accumulators    2 sets of 512 x 32               32,768
 Egress read stages             D and G tile row, checked tile   32,059
                                row, hand-over registers
@@ -452,8 +453,10 @@ in the same lock, so contents of the old lock are never seen.
 A component fails when its last decode rejected it or when its final
 syndrome or either parity row is non-zero as its block leaves. A rejection
 by the window for a correction of a known zero (section 7) counts as a
-rejection. A failure flags the block rows of the component as given in the
-following table.
+rejection. A bit of row ``r`` and column ``c`` of block ``j`` lies in the row
+component ``(j, r)`` and the column component ``(j + 1, c + 2)``, so an error
+left by the decoder lies where a failed row component meets a failed column
+component. The rows flagged are given in the following table.
 
 =====================================  =====================  ================
 Cause                                  Rows flagged           Complete after
@@ -465,15 +468,24 @@ Component ``(j, r)`` with a non-zero   row ``r`` of block     egress read of
 final syndrome or parity               ``j``                  its tile row
 Component ``(j + 1, c)``,              every row of block     window 0 of
 ``c`` = 2 to 479, rejected in its      ``j``                  period ``j + 5``
-last decode
+last decode, while no component
+``(j, r)`` was rejected in its last
+decode
 First block of a lock                  every row of block 0   lock
 =====================================  =====================  ================
 
-Because every row of a block holds a bit of every column component, the
-third rule flags whole blocks near the threshold, which is a known weakness
-of the rule. The flagged rows and the post-FEC BER of ``make ber-stc
-BER_ARGS=--quick`` (fixed-point inner decoder, 37,888 counted rows at each
-point) are given in the following table.
+The third rule is the fall-back for a failed column component that meets no
+failed row component. It is decided before the first tile row of block
+``j`` leaves, when the final checks of its row components are not yet
+known, so it takes them as passing. This can only flag more rows than a
+rule that waited for the checks.
+
+The flagged rows and the post-FEC BER of ``make ber-stc BER_ARGS=--quick``
+(fixed-point inner decoder, 37,888 counted rows at each point) are given in
+the following table. They were measured with the earlier form of the third
+rule, which flagged the whole block for any failed column component whether
+or not a row component had failed, and they are therefore an upper bound of
+the rows flagged now.
 
 ======  ============  =============
 Es/N0   Rows flagged  Post-FEC BER
@@ -485,9 +497,10 @@ Es/N0   Rows flagged  Post-FEC BER
 14.0    3,595         1.10e-7
 ======  ============  =============
 
-At 13.9 dB 58 % of the rows are flagged while 50 of 18.1 million
-information bits are wrong, so a host beat is flagged far more often than
-it holds an error. No row in error went unflagged in this run.
+With the earlier rule 58 % of the rows were flagged at 13.9 dB while 50 of
+18.1 million information bits were wrong, so a host beat was flagged far
+more often than it held an error. No row in error went unflagged in that
+run.
 
 A component ``(j + 1, c)`` also holds bits of block ``j``, but its final
 syndrome is known only when block ``j + 1`` leaves. Like the braided late
@@ -506,6 +519,14 @@ of a tile row is complete when egress reads it, and it is handed to egress
 with the tile row, 16 row flags and the block flag. Egress reads blocks in
 order, so every column contribution is in before a row completes its
 component.
+
+The block flag is formed in the tile stage from two ORs over the reject
+flags. One covers components 2 to 479 of pair ``j + 1``. The
+other covers all 512 components of pair ``j``, and it is kept for each of
+the six pair slots in a register that is loaded in every cycle. The flags
+of pair ``j`` are final from period ``j + 4`` and are read in period
+``j + 5``, so the register stage moves no result, and an assertion checks
+that the registered OR matches the flags at every egress read.
 
 Egress also forms the corrected-bit counts of interface section 7.6 for the
 staircase bits of each tile row it reads, from D and G of all 510 columns.

@@ -160,12 +160,18 @@ class Lock:
             out = self.window.push(self.blocks[index])
             if out is None:
                 continue
-            block_index, decided, _ = out
+            block_index, decided, flags = out
             column = self.window.rejected[block_index + 1][stc.ZERO_ROWS:stc.ZERO_ROWS + INFO_COLUMNS]
             final = stc_dec.is_codeword(stc_dec_rx.components(self.previous, decided))
             self.previous = decided.copy()
+
+            # The window hands over the row rules and the fall-back apart,
+            # and together they must give the flags of the model.
+            fallback = bool(column.any()) and not rejected.any()
+            if not np.array_equal(flags, rejected | ~final | fallback):
+                sys.exit(f"gen_vectors: flags of block {block_index} differ from the model")
             self.left[block_index] = (decided.copy(), rejected | ~final, ~final,
-                                      bool(column.any()) or block_index == 0)
+                                      fallback or block_index == 0)
 
     def expected(self, egress):
         lines = []
