@@ -272,7 +272,8 @@ outputs from its last register.
 ============  =================================================================
 Beat          Work
 ============  =================================================================
-``r``         tile addresses, D reads
+``r - 1``     accesses of beat ``r``, macro registers
+``r``         D reads
 ``r + 1``     macro outputs, bank select, read registers
 ``r + 2``     rotation, carry columns, decoder input register
 ``r + 8``     decoder outputs, result registers
@@ -281,8 +282,21 @@ Beat          Work
 ``r + 10``    column write of the tile column of issue ``q - 1``
 ============  =================================================================
 
+Every access of D and G is found one beat ahead. ``yf_stc_win_timing``
+applies the slot logic of its accesses to the next value of its state, and
+each macro loads its enable, write strobe, address and, in D, the source of
+its write data into registers of its own in every beat. A macro is enabled
+in the next beat, whenever it comes, by its enable register and the beat.
+Every access therefore reaches its macro in the same beat as it would
+without the registers, and an assertion of ``yf_stc_win_timing`` checks in
+every beat that the registered accesses equal those found from the state
+of the beat.
+
 The row write drives the macros from the result registers through the
-rotation, with no register between. The column write of tile column ``u``
+rotation and the source select, with no register between. The write data
+of the arrival come from the ring half of the waiting tile row in the same
+way. A tile row that completes in beat ``b`` can be written in beat
+``b + 1``, so its data are not known a beat ahead. The column write of tile column ``u``
 needs the results of issues ``u`` and ``u + 1``, because columns
 ``16u + 14`` and ``16u + 15`` belong to components ``16u + 16`` and
 ``16u + 17``. The column hold register keeps the 14 other columns of issue
@@ -309,6 +323,10 @@ Arrival tile rows              2 tile rows of decisions and 2   32,640
                                of signs
 Parity and pad counts          2 x 16 bits for each of 8        256
                                block positions
+Macro registers                enable, write, address and       1,743
+                               source of 128 D macros, enable,
+                               write and address of 32 G
+                               macros, three rotations
 Read registers                 tile row and tile column         16,384
 Carry columns                  2 columns of 512                 1,024
 Result registers               16 words                         16,352
@@ -694,9 +712,10 @@ Module                    Content
 ``yf_stc_win_arrival``    sign delay, codeword output register, assembly ring and fill
                           pointer, count stage, parity and pad counts per block position
 ``yf_stc_win_timing``     periods, windows, issue pipeline, bank classes, waiting tile
-                          rows, arrival and egress slots, pointer assertions
-``yf_stc_win_banks``      128 D banks and 32 G banks with their access select and the
-                          rotation of the written tile lines
+                          rows, arrival and egress slots, accesses of the next beat,
+                          pointer assertions
+``yf_stc_win_banks``      128 D banks and 32 G banks with their access select, macro
+                          registers and the rotation of the written tile lines
 ``yf_stc_win_decode``     read registers, rotation, carry columns, 16 ``yf_bch_hd_stc``,
                           known-zero reject, result, reject write, column hold and column
                           write registers
@@ -715,6 +734,10 @@ the codeword, tile row and ring lengths, so the placement rotates to 960
 positions only. The parity and pad bits of a beat are counted in the
 count stage after the codeword output register and added to their block
 positions one beat later.
+
+The macro registers of the banks load equal values in many macros and
+carry the ``keep`` attribute, so that synthesis does not join them into one
+register with the loads of all.
 
 12.2 Hand-over and latency
 --------------------------

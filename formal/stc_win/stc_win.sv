@@ -100,14 +100,8 @@ module stc_win
   logic                        hard_half;
   logic                        sign_half;
   stw_issue_t  [STW_TRIP-1:0]  issue;
-  stw_access_t                 row_read;
-  stw_access_t                 row_write;
-  stw_access_t                 column_read;
-  stw_access_t                 column_write;
-  stw_access_t                 hard_write;
+  stw_beat_t                   next;
   stw_access_t                 egress_read;
-  stw_access_t                 sign_write;
-  stw_access_t                 sign_read;
   logic                        egress_first;
   logic        [2:0]           egress_slot;
   logic        [2:0]           egress_next_slot;
@@ -123,14 +117,8 @@ module stc_win
       .o_hard_half       (hard_half),
       .o_sign_half       (sign_half),
       .o_issue           (issue),
-      .o_row_read        (row_read),
-      .o_row_write       (row_write),
-      .o_column_read     (column_read),
-      .o_column_write    (column_write),
-      .o_hard_write      (hard_write),
+      .o_next            (next),
       .o_egress_read     (egress_read),
-      .o_sign_write      (sign_write),
-      .o_sign_read       (sign_read),
       .o_egress_first    (egress_first),
       .o_egress_slot     (egress_slot),
       .o_egress_next_slot(egress_next_slot)

@@ -84,14 +84,8 @@ module yf_stc_win
   // Periods, slots and pointers
   // ===========================================================================
   stw_issue_t  [STW_TRIP-1:0] issue;
-  stw_access_t                row_read;
-  stw_access_t                row_write;
-  stw_access_t                column_read;
-  stw_access_t                column_write;
-  stw_access_t                hard_write;
+  stw_beat_t                  next;
   stw_access_t                egress_read;
-  stw_access_t                sign_write;
-  stw_access_t                sign_read;
   logic                       egress_first;
   logic        [2:0]          egress_slot;
   logic        [2:0]          egress_next_slot;
@@ -106,14 +100,8 @@ module yf_stc_win
       .o_hard_half       (hard_half),
       .o_sign_half       (sign_half),
       .o_issue           (issue),
-      .o_row_read        (row_read),
-      .o_row_write       (row_write),
-      .o_column_read     (column_read),
-      .o_column_write    (column_write),
-      .o_hard_write      (hard_write),
+      .o_next            (next),
       .o_egress_read     (egress_read),
-      .o_sign_write      (sign_write),
-      .o_sign_read       (sign_read),
       .o_egress_first    (egress_first),
       .o_egress_slot     (egress_slot),
       .o_egress_next_slot(egress_next_slot)
@@ -131,19 +119,13 @@ module yf_stc_win
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_beat              (i_beat),
+      .i_flush             (i_flush),
       .i_lock_start        (lock_start),
-      .i_row_read          (row_read),
-      .i_row_write         (row_write),
+      .i_next              (next),
       .i_row_write_tiles   (row_write_tiles),
-      .i_column_read       (column_read),
-      .i_column_write      (column_write),
       .i_column_write_tiles(column_write_tiles),
-      .i_hard_write        (hard_write),
       .i_hard_write_tiles  (hard_tiles),
-      .i_egress_read       (egress_read),
-      .i_sign_write        (sign_write),
       .i_sign_write_tiles  (sign_tiles),
-      .i_sign_read         (sign_read),
       .o_hard              (hard),
       .o_sign              (sign)
   );

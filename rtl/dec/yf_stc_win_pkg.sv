@@ -82,6 +82,35 @@ package yf_stc_win_pkg;
     logic [4:0] index;  // tile row, or tile column of a column access
   } stw_access_t;
 
+  // decode accesses of one beat and the D classes they reserve
+  typedef struct packed {
+    stw_access_t     row_read;
+    stw_access_t     row_write;
+    stw_access_t     column_read;
+    stw_access_t     column_write;
+    logic [1:0][1:0] busy;
+  } stw_decode_t;
+
+  // arrival and egress accesses of one beat
+  typedef struct packed {
+    stw_access_t hard_write;
+    stw_access_t egress_read;
+    stw_access_t sign_write;
+    stw_access_t sign_read;
+  } stw_slots_t;
+
+  // every tile access of one beat
+  typedef struct packed {
+    stw_access_t row_read;
+    stw_access_t row_write;
+    stw_access_t column_read;
+    stw_access_t column_write;
+    stw_access_t hard_write;
+    stw_access_t egress_read;
+    stw_access_t sign_write;
+    stw_access_t sign_read;
+  } stw_beat_t;
+
   // ===========================================================================
   // Remainders of the component code
   // ===========================================================================
