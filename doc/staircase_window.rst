@@ -323,6 +323,8 @@ Arrival tile rows              2 tile rows of decisions and 2   32,640
                                of signs
 Parity and pad counts          2 x 16 bits for each of 8        256
                                block positions
+Ring half copies               one for each tile of both        64
+                               fields
 Macro registers                enable, write, address and       1,743
                                source of 128 D macros, enable,
                                write and address of 32 G
@@ -710,7 +712,8 @@ Module                    Content
 ``yf_stc_win``            window top
 ``yf_stc_win_pkg``        constants, issue and access records, tile rotation, remainders
 ``yf_stc_win_arrival``    sign delay, codeword output register, assembly ring and fill
-                          pointer, count stage, parity and pad counts per block position
+                          pointer, ring half copies, count stage, parity and pad counts
+                          per block position
 ``yf_stc_win_timing``     periods, windows, issue pipeline, bank classes, waiting tile
                           rows, arrival and egress slots, accesses of the next beat,
                           pointer assertions
@@ -735,9 +738,12 @@ positions only. The parity and pad bits of a beat are counted in the
 count stage after the codeword output register and added to their block
 positions one beat later.
 
-The macro registers of the banks load equal values in many macros and
-carry the ``keep`` attribute, so that synthesis does not join them into one
-register with the loads of all.
+The ring half that holds the waiting tile row is the half of the last
+completed tile row. The arrival keeps it in a register for each tile of
+each field, loaded with the completion, so each select drives the 255 ring
+bits of one tile. The macro registers of the banks and these copies load
+equal values and carry the ``keep`` attribute, so that synthesis does not
+join them into one register with the loads of all.
 
 12.2 Hand-over and latency
 --------------------------

@@ -239,8 +239,36 @@ module yf_stc_win_arrival
   // ===========================================================================
   // Tile rows waiting for their writes
   // ===========================================================================
-  assign o_hard_tiles = row_to_tiles(ring_hard_r[STW_ROW_W*i_hard_half+:STW_ROW_W]);
-  assign o_sign_tiles = row_to_tiles(ring_sign_r[STW_ROW_W*i_sign_half+:STW_ROW_W]);
+  // The waiting tile row lies in the ring half of the last completed one.
+  // Each tile of each field has its own copy of that half, kept apart from
+  // the equal ones, so that no select net spans the 16,320 ring outputs.
+  logic [STW_TILES-1:0] hard_half_r;
+  logic [STW_TILES-1:0] sign_half_r;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      hard_half_r <= '0;
+      sign_half_r <= '0;
+    end else if (i_beat && complete) begin
+      hard_half_r <= {STW_TILES{row_base[0]}};
+      sign_half_r <= {STW_TILES{row_base[0]}};
+    end
+  end
+
+  tile_line_t [1:0] hard_halves;
+  tile_line_t [1:0] sign_halves;
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      hard_halves[h] = row_to_tiles(ring_hard_r[STW_ROW_W*h+:STW_ROW_W]);
+      sign_halves[h] = row_to_tiles(ring_sign_r[STW_ROW_W*h+:STW_ROW_W]);
+    end
+    for (int unsigned u = 0; u < STW_TILES; u++) begin
+      o_hard_tiles[u] = hard_halves[hard_half_r[u]][u];
+      o_sign_tiles[u] = sign_halves[sign_half_r[u]][u];
+    end
+  end
 
   // ===========================================================================
   // Parity and pad counts per block
@@ -375,6 +403,11 @@ module yf_stc_win_arrival
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       complete |-> row_base < 9'(STW_FRAME_ROWS))
   else $error("yf_stc_win_arrival: tile row completed past the end of the frame");
+
+  a_half_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hard_half_r == {STW_TILES{i_hard_half}} && sign_half_r == {STW_TILES{i_sign_half}})
+  else $error("yf_stc_win_arrival: ring half copies differ from the waiting tile rows");
 
 `ifndef FORMAL
   a_pending_known :
