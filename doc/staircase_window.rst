@@ -323,8 +323,8 @@ Arrival tile rows              2 tile rows of decisions and 2   32,640
                                of signs
 Parity and pad counts          2 x 16 bits for each of 8        256
                                block positions
-Ring half copies               one for each tile of both        64
-                               fields
+Ring half copies               one for each tile of both        65
+                               fields, completion
 Macro registers                enable, write, address and       1,743
                                source of 128 D macros, enable,
                                write and address of 32 G
@@ -741,7 +741,9 @@ positions one beat later.
 The ring half that holds the waiting tile row is the half of the last
 completed tile row. The arrival keeps it in a register for each tile of
 each field, loaded with the completion, so each select drives the 255 ring
-bits of one tile. The macro registers of the banks and these copies load
+bits of one tile. The completion of a beat is found in the beat before
+from the next values of the codeword output register and the fill
+pointer, and it is handed to the timing module from a register. The macro registers of the banks and these copies load
 equal values and carry the ``keep`` attribute, so that synthesis does not
 join them into one register with the loads of all.
 
@@ -779,5 +781,7 @@ section 11.2 (``--egress-table``). The properties are that a decode touches
 only blocks the arrival has completed and written, that egress reads a
 block only after its last decode and the last decode of the next pair, that
 the arrival reuses a D position or a G buffer only after egress has left
-it, and that a waiting tile row reaches D and G before its ring half is
-reused. ``make formal`` runs it, by induction of depth 24.
+it, that a waiting tile row reaches D and G before its ring half is
+reused, and that the accesses found one beat ahead for the macro registers
+are the accesses of their beat. ``make formal`` runs it, by induction of
+depth 24.

@@ -10,8 +10,9 @@
 # block only after its last decode and the last decode of the next pair,
 # the arrival reuses a D position or a G buffer only after egress left it,
 # waiting tile rows reach D and G before their ring half is reused, the pair
-# windows end inside their period and egress of a block ends before the next
-# starts. The harness states the period, window, arrival and egress state
+# windows end inside their period, egress of a block ends before the next
+# starts, and the accesses found one beat ahead for the macro registers are
+# those of their beat. The harness states the period, window, arrival and egress state
 # as functions of the frame beat, with the egress read beats of the
 # schedule checker (stc_win_egress.svh), and proves these too. Unbounded
 # proof by induction of depth 24.

@@ -123,6 +123,11 @@ module yf_stc_win_arrival
   logic [HAM_WORDS-1:0][2:0]                hold_block_r;
   logic [HAM_WORDS-1:0]                     hold_opens_r;
   logic [   FILL_W-1:0]                     hold_step_r;
+  logic                                     hold_first_nxt;
+  logic [   FILL_W-1:0]                     hold_step_nxt;
+
+  assign hold_first_nxt = (i_ham_valid != '0) ? ham_first : hold_first_r;
+  assign hold_step_nxt  = FILL_W'(WORD_UNITS * $countones(i_ham_valid));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -132,13 +137,13 @@ module yf_stc_win_arrival
     end else if (i_beat) begin
       hold_valid_r <= (i_ham_valid != '0);
       hold_slot_r  <= i_ham_valid;
-      hold_step_r  <= FILL_W'(WORD_UNITS * $countones(i_ham_valid));
+      hold_step_r  <= hold_step_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_beat && i_ham_valid != '0) begin
-      hold_first_r <= ham_first;
+      hold_first_r <= hold_first_nxt;
       for (int unsigned s = 0; s < HAM_WORDS; s++) begin
         hold_hard_r[HAM_K*s+:HAM_K] <= i_ham_word[s][HAM_K-1:0];
         hold_sign_r[HAM_K*s+:HAM_K] <= ham_sign[s][HAM_K-1:0];
@@ -206,9 +211,34 @@ module yf_stc_win_arrival
 
   // A beat of at most 952 bits completes at most one tile row. The 2,584 pad
   // bits after tile row 255 start on a ring boundary and never complete one.
-  assign complete = hold_valid_r &&
-      ((fill_base < FILL_W'(ROW_UNITS) && fill_end >= (FILL_W + 1)'(ROW_UNITS)) ||
-       fill_end >= (FILL_W + 1)'(RING_UNITS));
+  function automatic logic completes(logic valid, logic [FILL_W-1:0] base,
+                                     logic [FILL_W-1:0] step);
+    logic [FILL_W:0] fill_stop;
+    fill_stop = (FILL_W + 1)'(base) + (FILL_W + 1)'(step);
+    return valid && ((base < FILL_W'(ROW_UNITS) && fill_stop >= (FILL_W + 1)'(ROW_UNITS)) ||
+                     fill_stop >= (FILL_W + 1)'(RING_UNITS));
+  endfunction
+
+  // The completion of a beat is found in the beat before from the next
+  // codeword register and fill pointer, so that it leaves from a register.
+  logic              complete_r;
+  logic              complete_nxt;
+  logic [FILL_W-1:0] fill_nxt;
+
+  always_comb begin
+    fill_nxt     = hold_valid_r ? fill_next : fill_r;
+    complete_nxt = completes(i_ham_valid != '0, hold_first_nxt ? '0 : fill_nxt, hold_step_nxt);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      complete_r <= 1'b0;
+    end else if (i_beat) begin
+      complete_r <= complete_nxt;
+    end
+  end
+
+  assign complete = complete_r;
 
   always_comb begin
     place_mask = rotate_units(STW_RING_W'(beat_mask), fill_base);
@@ -221,7 +251,7 @@ module yf_stc_win_arrival
       fill_r <= '0;
       row_r  <= '0;
     end else if (i_beat && hold_valid_r) begin
-      fill_r <= fill_next;
+      fill_r <= fill_nxt;
       row_r  <= complete ? row_base + 9'd1 : row_base;
     end
   end
@@ -403,6 +433,11 @@ module yf_stc_win_arrival
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       complete |-> row_base < 9'(STW_FRAME_ROWS))
   else $error("yf_stc_win_arrival: tile row completed past the end of the frame");
+
+  a_complete_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      complete_r == completes(hold_valid_r, fill_base, hold_step_r))
+  else $error("yf_stc_win_arrival: completion found ahead differs from the codeword register");
 
   a_half_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
