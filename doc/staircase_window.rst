@@ -293,15 +293,15 @@ every beat that the registered accesses equal those found from the state
 of the beat.
 
 The row write drives the macros from the result registers through the
-rotation and the source select, with no register between. The write data
-of the arrival come from the ring half of the waiting tile row in the same
-way. A tile row that completes in beat ``b`` can be written in beat
-``b + 1``, so its data are not known a beat ahead. The column write of tile column ``u``
+rotation and the source select, with no register between. The write data of
+the arrival come from the ring half of the waiting tile row in the same way.
+A tile row that completes in beat ``b`` can be written in beat ``b + 1``, so
+its data are not known a beat ahead. The column write of tile column ``u``
 needs the results of issues ``u`` and ``u + 1``, because columns
 ``16u + 14`` and ``16u + 15`` belong to components ``16u + 16`` and
 ``16u + 17``. The column hold register keeps the 14 other columns of issue
-``u`` for one issue. The round trip, from the read of a tile to its write, is
-9 beats for a row and 11 to 13 beats for a column.
+``u`` for one issue. The round trip, from the read of a tile to its write, is 9 beats for
+a row and 11 to 13 beats for a column.
 
 5.2 Registers outside the RAMs
 ------------------------------
@@ -474,9 +474,11 @@ A component fails when its last decode rejected it or when its final
 syndrome or either parity row is non-zero as its block leaves. A rejection
 by the window for a correction of a known zero (section 7) counts as a
 rejection. A bit of row ``r`` and column ``c`` of block ``j`` lies in the row
-component ``(j, r)`` and the column component ``(j + 1, c + 2)``, so an error
-left by the decoder lies where a failed row component meets a failed column
-component. The rows flagged are given in the following table.
+component ``(j, r)`` and the column component ``(j + 1, c + 2)``. A component
+that passes its checks holds no error or at least eight, so an error left by
+the decoder lies where a failed row component meets a failed column
+component, unless such a component has passed. The rows flagged are given
+in the following table.
 
 =====================================  =====================  ================
 Cause                                  Rows flagged           Complete after
@@ -541,12 +543,12 @@ order, so every column contribution is in before a row completes its
 component.
 
 The block flag is formed in the tile stage from two ORs over the reject
-flags. One covers components 2 to 479 of pair ``j + 1``. The
-other covers all 512 components of pair ``j``, and it is kept for each of
-the six pair slots in a register that is loaded in every cycle. The flags
-of pair ``j`` are final from period ``j + 4`` and are read in period
-``j + 5``, so the register stage moves no result, and an assertion checks
-that the registered OR matches the flags at every egress read.
+flags. One covers components 2 to 479 of pair ``j + 1``. The other covers
+all 512 components of pair ``j``, and it is kept for each of the six pair
+slots in a register that is loaded in every cycle. The flags of pair ``j``
+are final from period ``j + 4`` and are read in period ``j + 5``, so the
+register stage moves no result, and an assertion checks that the registered
+OR matches the flags at every egress read.
 
 Egress also forms the corrected-bit counts of interface section 7.6 for the
 staircase bits of each tile row it reads, from D and G of all 510 columns.
@@ -739,13 +741,14 @@ count stage after the codeword output register and added to their block
 positions one beat later.
 
 The ring half that holds the waiting tile row is the half of the last
-completed tile row. The arrival keeps it in a register for each tile of
-each field, loaded with the completion, so each select drives the 255 ring
-bits of one tile. The completion of a beat is found in the beat before
-from the next values of the codeword output register and the fill
-pointer, and it is handed to the timing module from a register. The macro registers of the banks and these copies load
-equal values and carry the ``keep`` attribute, so that synthesis does not
-join them into one register with the loads of all.
+completed tile row. The arrival keeps it in a register for each tile of each
+field, loaded with the completion, so each select drives the 255 ring bits
+of one tile. The completion of a beat is found in the beat before from the
+next values of the codeword output register and the fill pointer, and it is
+handed to the timing module from a register. The macro registers of the
+banks and these copies load equal values and carry the ``keep`` attribute,
+so that synthesis does not join them into one register with the loads of
+all.
 
 12.2 Hand-over and latency
 --------------------------
