@@ -35,58 +35,84 @@ module yf_egress_fifo
   localparam int unsigned ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
 
+  // one column per register file macro, and the flags in registers
+  localparam int unsigned COLUMN_W = 64;
+  localparam int unsigned DATA_COLUMNS = BEAT_W / COLUMN_W;  // 16
+  localparam int unsigned COLUMNS = DATA_COLUMNS + 1;
+
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
 
   typedef logic [ENTRY_W-1:0] entry_t;
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+  // The inputs give the host beat of the next cycle. It is registered here so
+  // that the register holding it drives the write data pins of the RAM, and
+  // its flag already holds the mark of a drop before it.
+  logic   beat_valid_r;
+  entry_t in_entry_r;
+  logic   drop_pending_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      beat_valid_r <= 1'b0;
+    end else begin
+      beat_valid_r <= i_beat_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat_valid) begin
+      in_entry_r <= {i_beat_fail || drop_pending_nxt, i_beat_data};
+    end
+  end
 
   // ===========================================================================
   // Occupancy
   // ===========================================================================
   // count_r holds every beat taken and not yet transferred. stage_count_r
   // counts the head and skid registers, read_pending_r a RAM read whose word
-  // arrives this cycle and ram_count_r the words left in the RAM.
-  logic   [      COUNT_W-1:0] count_r;
-  logic   [      COUNT_W-1:0] count_nxt;
-  logic   [STAGE_COUNT_W-1:0] stage_count_r;
-  logic   [STAGE_COUNT_W-1:0] stage_count_nxt;
-  logic   [  RAM_COUNT_W-1:0] ram_count_r;
-  logic   [  RAM_COUNT_W-1:0] ram_count_nxt;
-  logic   [       ADDR_W-1:0] write_addr_r;
-  logic   [       ADDR_W-1:0] write_addr_nxt;
-  logic   [       ADDR_W-1:0] read_addr_r;
-  logic   [       ADDR_W-1:0] read_addr_nxt;
-  logic                       read_pending_r;
-  logic                       head_valid_r;
-  logic                       drop_pending_r;
-  logic                       drop_pending_nxt;
+  // arrives this cycle and ram_count_r the words left in the RAM. full_r and
+  // ram_held_r are the compares of the two counts, registered.
+  logic [      COUNT_W-1:0] count_r;
+  logic [      COUNT_W-1:0] count_nxt;
+  logic                     full_r;
+  logic [STAGE_COUNT_W-1:0] stage_count_r;
+  logic [STAGE_COUNT_W-1:0] stage_count_nxt;
+  logic [  RAM_COUNT_W-1:0] ram_count_r;
+  logic [  RAM_COUNT_W-1:0] ram_count_nxt;
+  logic                     ram_held_r;
+  logic [       ADDR_W-1:0] write_addr_r;
+  logic [       ADDR_W-1:0] write_addr_nxt;
+  logic [       ADDR_W-1:0] read_addr_r;
+  logic [       ADDR_W-1:0] read_addr_nxt;
+  logic                     read_pending_r;
+  logic                     head_valid_r;
+  logic                     drop_pending_r;
 
-  logic                       pop;
-  logic                       take;
-  logic                       drop;
-  logic                       bypass;
-  logic                       ram_write;
-  logic                       ram_read;
-  logic   [STAGE_COUNT_W-1:0] stage_kept;
-
-  entry_t                     in_entry;
-  entry_t                     ram_entry;
+  logic                     pop;
+  logic                     take;
+  logic                     drop;
+  logic                     room;
+  logic                     bypass;
+  logic                     ram_write;
+  logic                     ram_read;
+  logic [STAGE_COUNT_W-1:0] stage_kept;
 
   assign pop = o_rx_tvalid && i_rx_tready;
-  assign take = i_beat_valid && (count_r != FULL_COUNT);
-  assign drop = i_beat_valid && (count_r == FULL_COUNT);
+  assign take = beat_valid_r && !full_r;
+  assign drop = beat_valid_r && full_r;
   assign stage_kept = stage_count_r - STAGE_COUNT_W'(pop);
 
   // A new beat skips the RAM when the RAM is empty and the registers have
   // room after the word arriving from the RAM. A RAM read is started only when
   // its word will find room, so the head never waits for the RAM while it
   // holds words.
-  assign bypass = take && (ram_count_r == '0)
-      && ((stage_kept + STAGE_COUNT_W'(read_pending_r)) < STAGE_COUNT_W'(STAGE_DEPTH));
+  assign room = (stage_kept + STAGE_COUNT_W'(read_pending_r)) < STAGE_COUNT_W'(STAGE_DEPTH);
+  assign bypass = take && !ram_held_r && room;
   assign ram_write = take && !bypass;
-  assign ram_read = (ram_count_r != '0)
-      && ((stage_kept + STAGE_COUNT_W'(read_pending_r)) < STAGE_COUNT_W'(STAGE_DEPTH));
-
-  assign in_entry = {i_beat_fail || drop_pending_r, i_beat_data};
+  assign ram_read = ram_held_r && room;
 
   always_comb begin
     count_nxt        = count_r + COUNT_W'(take) - COUNT_W'(pop);
@@ -114,8 +140,10 @@ module yf_egress_fifo
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       count_r        <= '0;
+      full_r         <= 1'b0;
       stage_count_r  <= '0;
       ram_count_r    <= '0;
+      ram_held_r     <= 1'b0;
       write_addr_r   <= '0;
       read_addr_r    <= '0;
       read_pending_r <= 1'b0;
@@ -123,8 +151,10 @@ module yf_egress_fifo
       drop_pending_r <= 1'b0;
     end else begin
       count_r        <= count_nxt;
+      full_r         <= (count_nxt == FULL_COUNT);
       stage_count_r  <= stage_count_nxt;
       ram_count_r    <= ram_count_nxt;
+      ram_held_r     <= (ram_count_nxt != '0);
       write_addr_r   <= write_addr_nxt;
       read_addr_r    <= read_addr_nxt;
       read_pending_r <= ram_read;
@@ -134,32 +164,68 @@ module yf_egress_fifo
   end
 
   // ===========================================================================
+  // Port registers
+  // ===========================================================================
+  // Every column has its own copy of the enables and addresses, loaded from
+  // the next values of the counts and addresses, so that no macro pin hangs
+  // on logic or shares a driver with another column. Ready is kept out of the
+  // RAM enables. The RAM is read whenever it holds a word, and the read is
+  // taken only when the word has room, so an untaken read repeats next cycle.
+  // Every beat taken is written, and the write address moves on only when the
+  // beat did not bypass the RAM. The written word is always free, because the
+  // RAM never holds more than 62 words. An unknown enable spoils every word of
+  // a macro, so the enables are reset.
+  logic [COLUMNS-1:0]             column_read_r;
+  logic [COLUMNS-1:0][ADDR_W-1:0] column_read_addr_r;
+  logic [COLUMNS-1:0]             column_write_r;
+  logic [COLUMNS-1:0][ADDR_W-1:0] column_write_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      column_read_r       <= '0;
+      column_read_addr_r  <= '0;
+      column_write_r      <= '0;
+      column_write_addr_r <= '0;
+    end else begin
+      column_read_r       <= {COLUMNS{ram_count_nxt != '0}};
+      column_read_addr_r  <= {COLUMNS{read_addr_nxt}};
+      column_write_r      <= {COLUMNS{i_beat_valid && (count_nxt != FULL_COUNT)}};
+      column_write_addr_r <= {COLUMNS{write_addr_nxt}};
+    end
+  end
+
+  // ===========================================================================
   // Storage
   // ===========================================================================
-  // Ready is kept out of the RAM enables. The RAM is read whenever it holds a
-  // word, and the read is taken only when the word has room, so an untaken
-  // read repeats next cycle. Every beat taken is written, and the write
-  // address moves on only when the beat did not bypass the RAM. The written
-  // word is always free, because the RAM never holds more than 62 words.
-  // An unknown enable spoils every word of the macros, so both enables must
-  // be known from the reset on.
-  logic ram_read_enable;
-  logic ram_write_enable;
+  entry_t ram_entry;
 
-  assign ram_read_enable  = (ram_count_r != '0);
-  assign ram_write_enable = take;
+  for (genvar c = 0; c < DATA_COLUMNS; c++) begin : g_column
+    yf_ram_1r1w #(
+        .WIDTH(COLUMN_W),
+        .DEPTH(RAM_DEPTH),
+        .SHAPE(yf_ram_pkg::FAKEREGFILE_64X64)
+    ) u_ram (
+        .i_clk       (i_clk),
+        .i_read      (column_read_r[c]),
+        .i_read_addr (column_read_addr_r[c]),
+        .o_read_data (ram_entry[COLUMN_W*c+:COLUMN_W]),
+        .i_write     (column_write_r[c]),
+        .i_write_addr(column_write_addr_r[c]),
+        .i_write_data(in_entry_r[COLUMN_W*c+:COLUMN_W])
+    );
+  end
 
   yf_ram_1r1w #(
-      .WIDTH(ENTRY_W),
+      .WIDTH(1),
       .DEPTH(RAM_DEPTH)
-  ) u_ram (
+  ) u_flags (
       .i_clk       (i_clk),
-      .i_read      (ram_read_enable),
-      .i_read_addr (read_addr_r),
-      .o_read_data (ram_entry),
-      .i_write     (ram_write_enable),
-      .i_write_addr(write_addr_r),
-      .i_write_data(in_entry)
+      .i_read      (column_read_r[DATA_COLUMNS]),
+      .i_read_addr (column_read_addr_r[DATA_COLUMNS]),
+      .o_read_data (ram_entry[BEAT_W]),
+      .i_write     (column_write_r[DATA_COLUMNS]),
+      .i_write_addr(column_write_addr_r[DATA_COLUMNS]),
+      .i_write_data(in_entry_r[BEAT_W])
   );
 
   // ===========================================================================
@@ -173,7 +239,7 @@ module yf_egress_fifo
   entry_t skid_nxt;
   entry_t arrival;
 
-  assign arrival = read_pending_r ? ram_entry : in_entry;
+  assign arrival = read_pending_r ? ram_entry : in_entry_r;
 
   always_comb begin
     head_nxt = head_r;
@@ -185,7 +251,7 @@ module yf_egress_fifo
         skid_nxt = arrival;
       end else begin
         head_nxt = arrival;
-        skid_nxt = in_entry;
+        skid_nxt = in_entry_r;
       end
     end else if (stage_count_r == STAGE_COUNT_W'(1)) begin
       skid_nxt = arrival;
@@ -277,6 +343,21 @@ module yf_egress_fifo
   a_no_bubble :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_tvalid == (count_r != '0))
   else $error("yf_egress_fifo: head empty while beats are held");
+
+  // The registered compares and every port register copy match the counts
+  // and addresses that they stand for.
+  a_compares_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      full_r == (count_r == FULL_COUNT) && ram_held_r == (ram_count_r != '0))
+  else $error("yf_egress_fifo: registered compare differs from its count");
+
+  a_port_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      column_read_r == {COLUMNS{ram_held_r}}
+      && column_read_addr_r == {COLUMNS{read_addr_r}}
+      && column_write_r == {COLUMNS{take}}
+      && column_write_addr_r == {COLUMNS{write_addr_r}})
+  else $error("yf_egress_fifo: port register differs from the FIFO state");
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

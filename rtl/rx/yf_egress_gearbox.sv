@@ -208,25 +208,13 @@ module yf_egress_gearbox
   assign beat_data = shift_stage[SHIFT_STAGES][BEAT_WORDS-1:0];
 
   // ===========================================================================
-  // Beat register
+  // Beat outputs
   // ===========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      o_beat_valid <= 1'b0;
-      o_beat_first <= 1'b0;
-      o_beat_fail  <= 1'b0;
-    end else begin
-      o_beat_valid <= send;
-      o_beat_first <= send && row_start_r && frame_start_r;
-      o_beat_fail  <= send && (row_start_r ? start_fail_r : row_fail_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (send) begin
-      o_beat_data <= beat_data;
-    end
-  end
+  // The host beat is registered at the input of the output FIFO.
+  assign o_beat_valid = send;
+  assign o_beat_first = send && row_start_r && frame_start_r;
+  assign o_beat_fail = send && (row_start_r ? start_fail_r : row_fail_r);
+  assign o_beat_data = beat_data;
 
   // ===========================================================================
   // Assertions

@@ -246,25 +246,13 @@ module yf_egress_stc
   end
 
   // ===========================================================================
-  // Beat register
+  // Beat outputs
   // ===========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      o_beat_valid <= 1'b0;
-      o_beat_first <= 1'b0;
-      o_beat_fail  <= 1'b0;
-    end else begin
-      o_beat_valid <= send;
-      o_beat_first <= send && tile_start_r && frame_start_r;
-      o_beat_fail  <= send && (|beat_flags);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (send) begin
-      o_beat_data <= beat_data;
-    end
-  end
+  // The host beat is registered at the input of the output FIFO.
+  assign o_beat_valid = send;
+  assign o_beat_first = send && tile_start_r && frame_start_r;
+  assign o_beat_fail  = send && (|beat_flags);
+  assign o_beat_data  = beat_data;
 
   // ===========================================================================
   // Assertions
