@@ -5,25 +5,26 @@
 module yf_egress
   import yf_pkg::*;
 (
-    input  logic                i_clk,
-    input  logic                i_rst_n,
-    input  logic                i_run,
-    input  logic                i_flush,
-    input  logic                i_row_valid,
-    input  logic                i_row_first,
-    input  brd_row_info_t       i_row_info,
-    input  logic                i_row_fail,
-    input  logic                i_tile_valid,
-    input  logic                i_tile_first,
-    input  stc_tile_info_t      i_tile_info,
-    input  logic [STC_TILE-1:0] i_tile_row_fail,
-    input  logic                i_tile_block_fail,
-    output logic                o_rx_tvalid,
-    input  logic                i_rx_tready,
-    output beat_t               o_rx_tdata,
-    output logic                o_rx_tuser,
-    output logic                o_drop_event,
-    output logic                o_failed_beat_event
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_run,
+    input  logic                 i_flush,
+    input  logic                 i_row_valid,
+    input  logic                 i_row_first,
+    input  brd_row_info_t        i_row_info,
+    input  logic                 i_row_fail,
+    input  logic [HAM_WORDS-1:0] i_words_valid = '1,
+    input  logic                 i_tile_valid,
+    input  logic                 i_tile_first,
+    input  stc_tile_info_t       i_tile_info,
+    input  logic [STC_TILE-1:0]  i_tile_row_fail,
+    input  logic                 i_tile_block_fail,
+    output logic                 o_rx_tvalid,
+    input  logic                 i_rx_tready,
+    output beat_t                o_rx_tdata,
+    output logic                 o_rx_tuser,
+    output logic                 o_drop_event,
+    output logic                 o_failed_beat_event
 );
 
   // ===========================================================================
@@ -52,16 +53,23 @@ module yf_egress
   // ===========================================================================
   // Staircase gearbox
   // ===========================================================================
+  // i_words_valid is the codeword valid of the staircase decoder inputs, and
+  // any bit set marks a frame beat. Left open, every cycle counts as a frame
+  // beat and host beats leave one per cycle.
+  logic  frame_beat;
   logic  stc_valid;
   logic  stc_first;
   beat_t stc_data;
   logic  stc_fail;
+
+  assign frame_beat = (i_words_valid != '0);
 
   yf_egress_stc u_stc (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_run            (i_run),
       .i_flush          (i_flush),
+      .i_frame_beat     (frame_beat),
       .i_tile_valid     (i_tile_valid),
       .i_tile_first     (i_tile_first),
       .i_tile_info      (i_tile_info),

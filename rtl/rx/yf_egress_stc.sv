@@ -9,6 +9,7 @@ module yf_egress_stc
     input  logic                i_rst_n,
     input  logic                i_run,
     input  logic                i_flush,
+    input  logic                i_frame_beat,
     input  logic                i_tile_valid,
     input  logic                i_tile_first,
     input  stc_tile_info_t      i_tile_info,
@@ -129,6 +130,35 @@ module yf_egress_stc
   end
 
   // ===========================================================================
+  // Pacing
+  // ===========================================================================
+  // i_frame_beat marks a frame beat at the inputs of the staircase decoder,
+  // which hands a tile row over 5 cycles after such a beat. Host beats of a
+  // lock leave one per frame beat, in the cycle 2 cycles after the hand-over
+  // slot of that beat, so that a tile row handed over in a beat can send its
+  // first host beat in the same beat. Their times then count in frame beats
+  // alone, whatever the line gaps. After a flush, and before the first tile
+  // row of a lock, no frame beats follow, and the host beats held leave one
+  // per cycle.
+  localparam int unsigned TILE_BEAT_DELAY = 5;
+  localparam int unsigned SEND_BEAT_DELAY = TILE_BEAT_DELAY + 2;
+
+  logic [SEND_BEAT_DELAY-1:0] beat_line_r;
+  logic                       paced;
+  logic                       send_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      beat_line_r <= '0;
+    end else begin
+      beat_line_r <= {beat_line_r[SEND_BEAT_DELAY-2:0], i_frame_beat};
+    end
+  end
+
+  assign paced     = synced_r && (drain_r == '0);
+  assign send_slot = !paced || beat_line_r[SEND_BEAT_DELAY-1];
+
+  // ===========================================================================
   // Tile row queue
   // ===========================================================================
   // Two slots written and read in turn. Only the control is reset.
@@ -171,7 +201,8 @@ module yf_egress_stc
   // fill_r counts the words of the incomplete host beat, offset_r places the
   // first of them in the window and beats_left_r counts the complete host
   // beats of the stream still to be sent. The next tile row is loaded in the
-  // cycle that sends the last of them, so host beats leave back to back.
+  // cycle that sends the last of them, so host beats leave in every send
+  // slot.
   logic [ FILL_W-1:0] fill_r;
   logic [ FILL_W-1:0] offset_r;
   logic [BEATS_W-1:0] beats_left_r;
@@ -179,8 +210,9 @@ module yf_egress_stc
   logic               frame_start_r;
   logic               send;
 
-  assign send = (beats_left_r != '0);
-  assign load = (queued_r != '0) && (beats_left_r <= BEATS_W'(1));
+  assign send = (beats_left_r != '0) && send_slot;
+  assign load = (queued_r != '0)
+      && (beats_left_r == '0 || (beats_left_r == BEATS_W'(1) && send_slot));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -274,7 +306,7 @@ module yf_egress_stc
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_run, i_flush, i_tile_valid}
+      {i_run, i_flush, i_frame_beat, i_tile_valid}
   ))
   else $error("yf_egress_stc: unknown run, flush or tile valid");
 
@@ -292,6 +324,14 @@ module yf_egress_stc
   a_queue_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r <= QUEUE_W'(QUEUE_DEPTH))
   else $error("yf_egress_stc: queue count out of range");
+
+  // A tile row is handed over only in the slot of a frame beat, so the
+  // pacing holds. The delay line starts empty after a stop, and the tile rows
+  // then taken start a lock.
+  a_tile_in_beat_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && paced |-> beat_line_r[TILE_BEAT_DELAY-1])
+  else $error("yf_egress_stc: tile row handed over outside the slot of a frame beat");
 
   a_beats_left_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beats_left_r <= BEATS_HIGH)
