@@ -6,10 +6,18 @@
 that it must deliver.
 
 tiles.txt holds one record a line, ``op gap arg first block_fail row_fail
-info``. ``op`` is T for a tile row, F for a flush and S for a stop of ``arg``
-cycles, each after ``gap`` idle cycles. expected.txt holds ``fail data`` of
-every host beat in delivery order. Both sides come from the model's scrambler
-and the host beat and flag rules of the interface specification.
+info``. ``op`` is T for a tile row, F for a flush, S for a stop of ``arg``
+cycles and G for ``arg`` cycles without a frame beat, each after ``gap`` idle
+cycles. Idle cycles and tile rows are frame beats, the other cycles are not.
+expected.txt holds ``fail data position beat`` of every host beat in delivery
+order, where a host beat whose latency is checked has its position in the
+frame and the frame beat of the tile row that completes it, and any other has
+-1 in both. Both sides come from the model's scrambler and the host beat and
+flag rules of the interface specification.
+
+With --frames the stream is instead one lock of whole frames whose tile rows
+are handed over in the frame beats of the staircase window schedule, with
+random line gaps between the beats.
 """
 
 import argparse
@@ -21,6 +29,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
 from yf_model import hexio, stc  # noqa: E402
+import yf_stc_win_check as window  # noqa: E402
 
 BEAT_W = stc.BEAT_W
 TILE = 16
@@ -84,6 +93,8 @@ class Stream:
         self.next_tile = 0
         self.delivered_bits = 0
         self.beats_out = 0
+        self.frame_beat = 0
+        self.timed = False
 
     def _pending_beats(self, cycle):
         """Host beats still held in `cycle`, one sent a cycle from SEND_DELAY after arrival."""
@@ -103,6 +114,7 @@ class Stream:
     def _record(self, op, gap, arg=0, first=0, block_fail=0, row_fail=0, info="0"):
         self.records.append("%s %d %d %d %d %04x %s" % (op, gap, arg, first, block_fail, row_fail, info))
         self.cycle += gap + 1
+        self.frame_beat += gap + int(op == "T")
 
     def _gap(self):
         burst = self.rng.random() < self.args.burst_rate
@@ -112,7 +124,8 @@ class Stream:
     def _emit_complete(self):
         while (self.beats_out + 1) * BEAT_W <= self.delivered_bits:
             bits, fail = self.frame.beat(self.beats_out)
-            self.expected.append("%d %s" % (fail, hexio.hex_from_bits(bits)[0]))
+            position, beat = (self.beats_out, self.frame_beat - 1) if self.timed else (-1, -1)
+            self.expected.append("%d %s %d %d" % (fail, hexio.hex_from_bits(bits)[0], position, beat))
             self.beats_out += 1
 
     def start_lock(self):
@@ -121,14 +134,15 @@ class Stream:
         self.delivered_bits = 0
         self.beats_out = 0
 
-    def tile(self, gap=None, taken=True):
+    def tile(self, gap=None, taken=True, paced=False):
         """The next tile row of the lock, taken by the egress or discarded."""
         if self.next_tile == FRAME_TILE_ROWS:
             self.frame = Frame(self.rng, self.args.row_rate, self.args.block_rate)
             self.next_tile = 0
             self.delivered_bits = 0
             self.beats_out = 0
-        gap = self._gap() if gap is None else self._wait(gap, PENDING_MAX)
+        if not paced:
+            gap = self._gap() if gap is None else self._wait(gap, PENDING_MAX)
         info, rows, block_fail = self.frame.tile(self.next_tile)
         row_word = int(sum(1 << i for i in range(TILE) if rows[i]))
         self._record("T", gap, 0, int(self.next_tile == 0), int(block_fail), row_word,
@@ -164,6 +178,10 @@ class Stream:
     def tiles(self, count):
         for _ in range(count):
             self.tile()
+
+    def line_gap(self, gap, cycles):
+        self._record("G", gap, cycles)
+        self.cycle += cycles - 1
 
 
 # =============================================================================
@@ -204,6 +222,42 @@ def build(args):
     return stream
 
 
+def build_frames(args):
+    """One lock of whole frames, each tile row handed over in the frame beat of
+    its egress read in the window schedule, which keeps the egress within its
+    three tile rows at one host beat per frame beat. A line gap of one cycle or
+    more follows a frame beat with probability --gap-pct, and each further
+    cycle of it with the same probability."""
+    rng = np.random.default_rng(args.seed)
+    stream = Stream(rng, args)
+    # The lock runs a frame longer, because the last blocks of a lock are read
+    # out earlier, with no decodes after them.
+    blocks = args.frames * stc.BLOCKS_PER_FRAME
+    lock = window.Lock(window.Schedule(), 0, 0, blocks + stc.BLOCKS_PER_FRAME + 1, 1 << 40).build()
+    beats = sorted(beat for (block, _), beat in lock.egress.items() if block < blocks)
+    lead = beats[0] - START_GUARD - 4
+    tile_beats = set(beat - lead for beat in beats)
+    last = max(tile_beats)
+    gap_rate = args.gap_pct / 100.0
+
+    stream.start_lock()
+    stream.timed = True
+    idle = 0
+    for beat in range(last + 1):
+        if beat in tile_beats:
+            stream.tile(gap=idle, paced=True)
+            idle = 0
+        else:
+            idle += 1
+        cycles = 0
+        while rng.random() < gap_rate:
+            cycles += 1
+        if cycles:
+            stream.line_gap(idle, cycles)
+            idle = 0
+    return stream
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default=".")
@@ -213,9 +267,11 @@ def main():
     parser.add_argument("--gap-min", type=int, default=6)
     parser.add_argument("--gap-max", type=int, default=16)
     parser.add_argument("--burst-rate", type=float, default=0.25)
+    parser.add_argument("--frames", type=int, default=0)
+    parser.add_argument("--gap-pct", type=float, default=0.0)
     args = parser.parse_args()
 
-    stream = build(args)
+    stream = build_frames(args) if args.frames else build(args)
     out = pathlib.Path(args.out)
     (out / "tiles.txt").write_text("\n".join(stream.records) + "\n")
     (out / "expected.txt").write_text("\n".join(stream.expected) + "\n")

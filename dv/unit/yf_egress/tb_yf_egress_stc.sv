@@ -10,10 +10,18 @@ module tb_yf_egress_stc;
   // ===========================================================================
   localparam int unsigned DRAIN_CYCLES = 400;
 
+  // The decoder hands a tile row over 5 cycles after the frame beat at its
+  // inputs, and the testbench drives the frame beat that far ahead.
+  localparam int unsigned TILE_BEAT_DELAY = 5;
+
+  // cycles back from a host beat in which its frame beat is looked for
+  localparam int unsigned LATENCY_CYCLES = 24;
+
   logic                clk = 1'b0;
   logic                rst_n = 1'b0;
   logic                run = 1'b0;
   logic                flush = 1'b0;
+  logic [HAM_WORDS-1:0] words_valid = '0;
   logic                tile_valid = 1'b0;
   logic                tile_first = 1'b0;
   stc_tile_info_t      tile_info = '0;
@@ -37,6 +45,7 @@ module tb_yf_egress_stc;
       .i_row_first        (1'b0),
       .i_row_info         ('0),
       .i_row_fail         (1'b0),
+      .i_words_valid      (words_valid),
       .i_tile_valid       (tile_valid),
       .i_tile_first       (tile_first),
       .i_tile_info        (tile_info),
@@ -58,6 +67,8 @@ module tb_yf_egress_stc;
   int    watchdog = 200000;
   bit    expected_fail[$];
   beat_t expected_data[$];
+  int    expected_position[$];
+  int    expected_beat[$];
   int    received = 0;
   int    flagged = 0;
   int    failed_events = 0;
@@ -73,11 +84,15 @@ module tb_yf_egress_stc;
     int    file;
     int    fail;
     beat_t data;
+    int    position;
+    int    beat;
     file = $fopen({vector_dir, "/expected.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/expected.txt", vector_dir);
-    while ($fscanf(file, "%d %h", fail, data) == 2) begin
+    while ($fscanf(file, "%d %h %d %d", fail, data, position, beat) == 4) begin
       expected_fail.push_back(fail[0]);
       expected_data.push_back(data);
+      expected_position.push_back(position);
+      expected_beat.push_back(beat);
     end
     $fclose(file);
     $display("%0d host beats expected", expected_data.size());
@@ -118,6 +133,9 @@ module tb_yf_egress_stc;
           errors++;
         end
       end
+      if (received < expected_data.size() && expected_position[received] >= 0) begin
+        time_host_beat(expected_position[received], expected_beat[received], cycle - stream_start);
+      end
       $fdisplay(capture, "%0d %0d %h", cycle, rx_tuser, rx_tdata);
       received++;
       if (rx_tuser === 1'b1) flagged++;
@@ -131,19 +149,13 @@ module tb_yf_egress_stc;
   end
 
   // ===========================================================================
-  // Tile row stream
+  // Frame beats
   // ===========================================================================
-  task automatic idle(input int count);
-    repeat (count) @(posedge clk);
-  endtask
-
-  // Inputs change on the falling edge, one record after the other.
-  task automatic settle(input int count);
-    repeat (count) @(negedge clk);
-  endtask
-
-  task automatic drive_stream();
-    int             file;
+  // The records are read ahead, so that the frame beat of every stream cycle
+  // is known before the tile row of that beat is driven. Idle cycles and tile
+  // rows are frame beats, flush, stop and gap cycles are not, and the line
+  // runs on without gaps after the last record.
+  typedef struct {
     string          op;
     int             gap;
     int             arg;
@@ -151,20 +163,168 @@ module tb_yf_egress_stc;
     int             block_fail;
     int             row_fail;
     stc_tile_info_t info;
+  } record_t;
 
+  record_t records[$];
+  bit      beat_at[$];
+  int      beat_index_at[$];
+  int      beat_cycle[$];
+  int      stream_cycle = 0;
+  int      stream_start = -1;
+
+  task automatic load_records();
+    int      file;
+    int      beats;
+    record_t record;
     file = $fopen({vector_dir, "/tiles.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/tiles.txt", vector_dir);
+    while ($fscanf(file, "%s %d %d %d %d %h %h", record.op, record.gap, record.arg, record.first,
+                   record.block_fail, record.row_fail, record.info) == 7) begin
+      records.push_back(record);
+      repeat (record.gap) beat_at.push_back(1'b1);
+      case (record.op)
+        "T": beat_at.push_back(1'b1);
+        "F": beat_at.push_back(1'b0);
+        "S": repeat (record.arg + 1) beat_at.push_back(1'b0);
+        "G": repeat (record.arg) beat_at.push_back(1'b0);
+        default: $fatal(1, "unknown record '%s'", record.op);
+      endcase
+    end
+    $fclose(file);
+    repeat (DRAIN_CYCLES + TILE_BEAT_DELAY) beat_at.push_back(1'b1);
+    beats = 0;
+    foreach (beat_at[c]) begin
+      beat_index_at.push_back(beat_at[c] ? beats : -1);
+      if (beat_at[c]) beat_cycle.push_back(c);
+      beats += int'(beat_at[c]);
+    end
+  endtask
+
+  function automatic bit beat_in(int stream_at);
+    return stream_at >= 0 && stream_at < beat_at.size() && beat_at[stream_at];
+  endfunction
+
+  // ===========================================================================
+  // Latency per host beat position
+  // ===========================================================================
+  // A host beat must leave a fixed number of frame beats after the beat of
+  // the tile row that completes it, plus a fixed number of cycles. For every
+  // offset d up to LATENCY_CYCLES a position keeps d while the cycle d before
+  // each of its host beats is a frame beat the same number of beats after
+  // that tile row. A position seen in two frames or more must keep an offset.
+  int             position_seen[int];
+  int             position_beats[int][LATENCY_CYCLES];
+  bit             position_kept[int][LATENCY_CYCLES];
+  int             position_cycles_min[int];
+  int             position_cycles_max[int];
+
+  task automatic time_host_beat(int position, int arrival_beat, int stream_at);
+    int cycles;
+    cycles = stream_at - beat_cycle[arrival_beat];
+    if (!position_seen.exists(position)) begin
+      position_seen[position]       = 0;
+      position_cycles_min[position] = cycles;
+      position_cycles_max[position] = cycles;
+    end
+    if (cycles < position_cycles_min[position]) position_cycles_min[position] = cycles;
+    if (cycles > position_cycles_max[position]) position_cycles_max[position] = cycles;
+    for (int d = 0; d < LATENCY_CYCLES; d++) begin
+      int beats;
+      beats = beat_in(stream_at - d) ? beat_index_at[stream_at-d] - arrival_beat : -1;
+      if (position_seen[position] == 0) begin
+        position_beats[position][d] = beats;
+        position_kept[position][d]  = (beats >= 0);
+      end else if (beats != position_beats[position][d]) begin
+        position_kept[position][d] = 1'b0;
+      end
+    end
+    position_seen[position]++;
+  endtask
+
+  task automatic report_latency();
+    int checked;
+    int varied;
+    int lost;
+    int low;
+    int high;
+    bit    common[LATENCY_CYCLES];
+    string offsets;
+    if (position_seen.num() == 0) return;
+    checked = 0;
+    varied  = 0;
+    lost    = 0;
+    low     = 1 << 30;
+    high    = 0;
+    foreach (common[d]) common[d] = 1'b1;
+    foreach (position_seen[p]) begin
+      bit kept;
+      if (position_seen[p] < 2) continue;
+      checked++;
+      kept = 1'b0;
+      foreach (common[d]) begin
+        kept |= position_kept[p][d];
+        common[d] &= position_kept[p][d];
+      end
+      if (!kept) begin
+        if (lost < 10) begin
+          $error("host beat position %0d: no fixed frame beats and cycles over %0d frames (%0d to %0d cycles)",
+                 p, position_seen[p], position_cycles_min[p], position_cycles_max[p]);
+        end
+        lost++;
+      end
+      if (position_cycles_max[p] != position_cycles_min[p]) varied++;
+      if (position_cycles_min[p] < low) low = position_cycles_min[p];
+      if (position_cycles_max[p] > high) high = position_cycles_max[p];
+    end
+    $display("%0d host beat positions timed in two frames or more, %0d without a fixed latency",
+             checked, lost);
+    $display("cycles from the tile row hand-over to the host beat: %0d to %0d, varying in %0d positions",
+             low, high, varied);
+    offsets = "";
+    foreach (common[d]) begin
+      if (common[d]) offsets = {offsets, $sformatf(" %0d", d)};
+    end
+    $display("cycles after a frame beat that keep the latency of every position:%s", offsets);
+    if (checked == 0) begin
+      $error("no host beat position was timed twice");
+      errors++;
+    end
+    errors += lost;
+  endtask
+
+  // ===========================================================================
+  // Tile row stream
+  // ===========================================================================
+  // Inputs change on the falling edge, one record after the other. The frame
+  // beat of a cycle is driven TILE_BEAT_DELAY cycles ahead of it.
+  task automatic next_cycle();
     @(negedge clk);
-    while ($fscanf(file, "%s %d %d %d %d %h %h", op, gap, arg, first, block_fail, row_fail, info)
-           == 7) begin
-      settle(gap);
-      case (op)
+    stream_cycle++;
+    words_valid = beat_in(stream_cycle + TILE_BEAT_DELAY) ? '1 : '0;
+  endtask
+
+  task automatic settle(input int count);
+    repeat (count) next_cycle();
+  endtask
+
+  task automatic idle(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic drive_stream();
+    @(negedge clk);
+    stream_start = cycle;
+    stream_cycle = 0;
+    words_valid  = beat_in(TILE_BEAT_DELAY) ? '1 : '0;
+    foreach (records[r]) begin
+      settle(records[r].gap);
+      case (records[r].op)
         "T": begin
           tile_valid      = 1'b1;
-          tile_first      = first[0];
-          tile_block_fail = block_fail[0];
-          tile_row_fail   = row_fail[STC_TILE-1:0];
-          tile_info       = info;
+          tile_first      = records[r].first[0];
+          tile_block_fail = records[r].block_fail[0];
+          tile_row_fail   = records[r].row_fail[STC_TILE-1:0];
+          tile_info       = records[r].info;
           settle(1);
           tile_valid      = 1'b0;
           tile_first      = 1'bx;
@@ -179,14 +339,19 @@ module tb_yf_egress_stc;
         end
         "S": begin
           run = 1'b0;
-          settle(arg);
+          settle(records[r].arg);
           run = 1'b1;
           settle(1);
         end
-        default: $fatal(1, "unknown record '%s'", op);
+        "G": settle(records[r].arg);
+        default: $fatal(1, "unknown record '%s'", records[r].op);
       endcase
     end
-    $fclose(file);
+  endtask
+
+  // frame beats go on while the FIFO drains
+  task automatic drain(input int count);
+    settle(count);
   endtask
 
   // ===========================================================================
@@ -198,6 +363,7 @@ module tb_yf_egress_stc;
     void'($value$plusargs("WATCHDOG=%d", watchdog));
     void'($value$plusargs("FULL_MIN=%d", full_min));
     load_expected();
+    load_records();
     capture = $fopen("received.txt", "w");
 
     idle(3);
@@ -207,7 +373,7 @@ module tb_yf_egress_stc;
     drive_stream();
 
     draining = 1'b1;
-    idle(DRAIN_CYCLES);
+    drain(DRAIN_CYCLES);
 
     $display("%0d host beats received, %0d flagged, %0d failed beat events", received, flagged,
              failed_events);
@@ -222,6 +388,7 @@ module tb_yf_egress_stc;
       $error("tile row queue full in %0d cycles, at least %0d expected", full_cycles, full_min);
       errors++;
     end
+    report_latency();
     if (failed_events != flagged) begin
       $error("%0d failed beat events for %0d flagged host beats", failed_events, flagged);
       errors++;
