@@ -28,6 +28,11 @@ SYNTH_SKIP ?= rtl/common/macros/yf_macros.f
 # =============================================================================
 SYNTH_THREADS ?= 4
 SYNTH_PIN_TREES ?= 8
+
+# The output FIFO of yf_egress holds one register copy of its enables and
+# addresses per macro column, which synthesis would otherwise join.
+SYNTH_KEEP_REGISTERS ?= $(if $(filter yf_egress yf_top,$(SYNTH_TOP)),1,0)
+
 SYNTH_TIMEOUT ?= 2400
 
 # Every synthesis and timing process runs with its address space capped at
@@ -186,6 +191,7 @@ synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  period=$(SYNTH_PERIOD) reset=$(SYNTH_RESET) threads=$(SYNTH_THREADS) \
 	  libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))" \
 	  macros="$(SYNTH_MACRO_LIBS) $(call SYNTH_BOX_LIBS,ss)" skip="$(SYNTH_SKIP)" pin_trees=$(SYNTH_PIN_TREES) \
+	  keep_registers=$(SYNTH_KEEP_REGISTERS) \
 	  blackboxes="$(SYNTH_BUDGET)" keep="$(SYNTH_KEEP)" \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || status=$$?; \
 	if (( status == 124 )); then \

@@ -11,6 +11,7 @@ set option(skip) {}
 set option(pin_trees) 0
 set option(blackboxes) {}
 set option(keep) {}
+set option(keep_registers) 0
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
@@ -105,6 +106,13 @@ set_layout_estimate -figures [list pin_trees $option(pin_trees)]
 set boxes {}
 foreach module $option(blackboxes) {
   lappend boxes -blackbox $module
+}
+
+# With keep_registers=1, registers equal to others stay apart, so that copies
+# written in the source to drive one group of macro pins each are not joined
+# again into one register.
+if {$option(keep_registers)} {
+  set_keep_registers
 }
 
 # Modules named in keep= are built once each and stay as modules of the
