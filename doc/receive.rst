@@ -126,6 +126,37 @@ pair has arrived, and it is flagged when any row pair holding its bits is
 flagged. After ``i_flush`` the egress discards every incomplete host beat and
 waits for the next ``o_row_first``.
 
+The gearbox of each mode forms its host beat in the cycle that sends it. The
+descrambler works on it in the same cycle, and the output FIFO registers the
+result at its input (``in_entry_r``) together with its flag, so a host beat
+that finds the FIFO empty and ``i_rx_tready`` high is valid on
+``o_rx_tdata`` 2 cycles after it is sent. The FIFO holds 64 host beats, of
+which the head and skid registers hold 2 and the RAM up to 62. A beat skips
+the RAM when the RAM is empty and the registers have room. A beat that finds
+64 beats held is dropped, and the next beat taken is flagged (interface
+section 9.6).
+
+The RAM stores each 1025-bit entry in the columns given in the following
+table.
+
+=========  =============================  ==============================
+Column     Entry bits                     Storage
+=========  =============================  ==============================
+0 to 15    ``64*c`` to ``64*c + 63``      one ``fakeregfile_64x64`` each
+16         1024, the flag                 64 registers
+=========  =============================  ==============================
+
+Every column has its own read enable, read address, write enable and write
+address registers, and the input register drives the write data, so no
+macro pin is driven by logic and no register drives the pins of two macros.
+The port registers are loaded one cycle ahead from the next values of the
+counts and addresses. The RAM is read in every cycle in which it holds a
+word, and the read counts only when the word has room in the registers.
+Every beat taken is written, and the write address moves on only when the
+beat did not skip the RAM, which leaves a free word to be written again.
+Synthesis joins registers that are equal from reset on, so the flow keeps
+them apart for ``yf_egress`` (``tools/README.rst``).
+
 5. Framing to the inner decoder
 ===============================
 
@@ -251,12 +282,31 @@ Host beat ``b`` (0 to 1911) of a staircase frame is scrambled information
 bits ``1024*b`` to ``1024*b + 1023``, xored with the scrambler sequence of
 interface section 3.4. It is complete when the tile row holding its last bit
 has been handed over, and it is flagged when a row holding any of its bits
-is flagged. ``yf_egress`` keeps up to three tile rows and sends at most one
-host beat per cycle into the output FIFO, so no handshake with the window is
-needed. After ``i_flush`` every complete host beat still leaves with its
-flag, the host beat being assembled is discarded, and the egress waits for
-the next ``o_tile_first``. A stop of the receive direction discards the
-tile rows as well.
+is flagged. ``yf_egress`` keeps up to three tile rows. While a lock runs it
+sends one host beat into the output FIFO per frame beat, which needs no
+handshake with the window, because at that rate the window schedule keeps
+at most 2.20 tile rows waiting (staircase window specification, section
+4.3). Every time in the egress then counts in frame beats from the
+hand-over of a tile row, and a host beat leaves a fixed number of cycles
+after its frame beat, whatever the line gaps (interface section 9.6).
+
+The egress takes the frame beats from the input given in the following
+table.
+
+====================  ===================  ==================================================
+Port                  Type                 Meaning
+====================  ===================  ==================================================
+``i_words_valid``     ``HAM_WORDS`` bits   the ``o_words_valid`` of ``yf_rxfrm``, any bit set
+                                           marks a frame beat at the decoder inputs
+====================  ===================  ==================================================
+
+Left unconnected, ``i_words_valid`` is all ones, every cycle counts as a
+frame beat and the host beats leave one per cycle.
+
+After ``i_flush`` every complete host beat still leaves with its flag, at
+one per cycle because no frame beats follow, the host beat being assembled
+is discarded, and the egress waits for the next ``o_tile_first``. A stop of
+the receive direction discards the tile rows as well.
 
 6.4 Staircase gearbox
 ---------------------
@@ -275,11 +325,23 @@ A shifter of five stages, driven by a registered offset, takes the 32 words
 of the host beat from the lowest 63 words of the stream. A tile row
 completes seven host beats, or eight when 17 or more words of the previous
 one are left over. The next tile row enters the stream in the cycle that
-sends the last host beat of the one before, so host beats leave back to
-back. The stream and both slots make the three tile rows of section 6.3.
-The schedule of the window keeps fewer than three tile rows waiting
-(staircase window specification, section 4.3), and an assertion reports a
-tile row that arrives while three are held, which would be lost.
+sends the last host beat of the one before, so a host beat leaves in every
+send slot while tile rows wait. The stream and both slots make the three
+tile rows of section 6.3. The schedule of the window keeps fewer than three
+tile rows waiting, and an assertion reports a tile row that arrives while
+three are held, which would be lost.
+
+A tile row is handed over 5 cycles after its frame beat at the decoder
+inputs (codeword register, egress read and 4 cycles of hand-over, section
+6.2), in the hand-over slot of that beat. The send slot of the beat follows
+2 cycles later, so a tile row taken in its hand-over slot enters the stream
+in the next cycle and sends its first host beat in the send slot of the
+same beat. A delay line of 7 registers on the frame beat gives both slots.
+Before the first tile row of a lock, and from a flush to the first tile
+row of the next lock, every cycle is a send slot, because no frame beats
+follow a flush. An
+assertion reports a tile row taken outside a hand-over slot while a lock
+runs.
 The first tile row of a frame restarts the count of words, which discards a
 host beat left incomplete by a flush, and marks its first host beat for the
 descrambler. A block is 239 host beats, so every block starts and ends on a
@@ -312,4 +374,27 @@ stream of the unit test is written by ``dv/unit/yf_egress/gen_stc_vectors.py``
 from random information bits, the scrambler of the model and random row and
 block flags. It holds a flush in the middle of a block with tile rows after
 it, a stop, and tile rows that must be discarded, and the test compares
-every host beat and flag that leaves the FIFO.
+every host beat and flag that leaves the FIFO. Every cycle of this stream
+but the flush, stop and gap cycles is a frame beat.
+
+``egress_stc_line`` and ``egress_stc_gaps`` drive one lock of three frames
+whose tile rows are handed over in the frame beats of the window schedule
+(``dv/model/yf_stc_win_check.py``), without line gaps and with a gap after
+10 percent of the frame beats. With ``i_rx_tready`` high, every host beat
+position must leave the same number of frame beats after the beat of the
+tile row that completes it, plus the same number of cycles, in all three
+frames. The results are given in the following table, with the cycles
+counted from the hand-over of that tile row to the host beat on
+``o_rx_tdata``.
+
+===========  =========  ===============  ===================  =====================  =====================================
+Test         Seed       Line gaps        Cycles               Positions varying      Make target
+                                                              in cycles
+===========  =========  ===============  ===================  =====================  =====================================
+line         1          none             4 to 19              0                      ``make test ONLY=egress_stc_line``
+gaps         1          10 percent       4 to 23              1,442                  ``make test ONLY=egress_stc_gaps``
+gaps         2          10 percent       4 to 23              1,459                  ``make regress ONLY=egress_stc_gaps``
+===========  =========  ===============  ===================  =====================  =====================================
+
+In every run each of the 1,912 positions keeps its frame beats and leaves 4
+cycles after a frame beat.
