@@ -4,40 +4,44 @@
 
 module yf_egress_fifo
   import yf_pkg::*;
-(
-    input  logic  i_clk,
-    input  logic  i_rst_n,
-    input  logic  i_run,
-    input  logic  i_beat_valid,
-    input  beat_t i_beat_data,
-    input  logic  i_beat_fail,
-    output logic  o_rx_tvalid,
-    input  logic  i_rx_tready,
-    output beat_t o_rx_tdata,
-    output logic  o_rx_tuser,
-    output logic  o_drop_event,
-    output logic  o_failed_beat_event
+#(
+    parameter int unsigned            DATA_W       = BEAT_W,
+    parameter int unsigned            DEPTH        = 64,
+    parameter int unsigned            COLUMN_W     = 64,
+    parameter yf_ram_pkg::ram_shape_e COLUMN_SHAPE = yf_ram_pkg::FAKEREGFILE_64X64
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_run,
+    input  logic              i_beat_valid,
+    input  logic [DATA_W-1:0] i_beat_data,
+    input  logic              i_beat_fail,
+    output logic              o_rx_tvalid,
+    input  logic              i_rx_tready,
+    output logic [DATA_W-1:0] o_rx_tdata,
+    output logic              o_rx_tuser,
+    output logic              o_drop_event,
+    output logic              o_failed_beat_event
 );
 
   // ===========================================================================
   // Parameters
   // ===========================================================================
-  // The FIFO holds 64 host beats, counting the head and skid registers. The
-  // RAM keeps a power-of-two depth so that its addresses wrap by themselves,
-  // and at most 62 of its words are in use.
-  localparam int unsigned DEPTH = 64;
+  // The FIFO holds DEPTH host beats, 64 in the design, counting the head and
+  // skid registers. The RAM keeps a power-of-two depth so that its addresses
+  // wrap by themselves, and at most 62 of its words are in use. The order
+  // proof takes a narrow and shallow FIFO in registers.
   localparam int unsigned STAGE_DEPTH = 2;
   localparam int unsigned RAM_DEPTH = DEPTH;
   localparam int unsigned RAM_USED = DEPTH - STAGE_DEPTH;
-  localparam int unsigned ENTRY_W = BEAT_W + 1;
+  localparam int unsigned ENTRY_W = DATA_W + 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned RAM_COUNT_W = $clog2(RAM_USED + 1);
   localparam int unsigned ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
 
   // one column per register file macro, and the flags in registers
-  localparam int unsigned COLUMN_W = 64;
-  localparam int unsigned DATA_COLUMNS = BEAT_W / COLUMN_W;  // 16
+  localparam int unsigned DATA_COLUMNS = DATA_W / COLUMN_W;  // 16
   localparam int unsigned COLUMNS = DATA_COLUMNS + 1;
 
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
@@ -203,7 +207,7 @@ module yf_egress_fifo
     yf_ram_1r1w #(
         .WIDTH(COLUMN_W),
         .DEPTH(RAM_DEPTH),
-        .SHAPE(yf_ram_pkg::FAKEREGFILE_64X64)
+        .SHAPE(COLUMN_SHAPE)
     ) u_ram (
         .i_clk       (i_clk),
         .i_read      (column_read_r[c]),
@@ -222,10 +226,10 @@ module yf_egress_fifo
       .i_clk       (i_clk),
       .i_read      (column_read_r[DATA_COLUMNS]),
       .i_read_addr (column_read_addr_r[DATA_COLUMNS]),
-      .o_read_data (ram_entry[BEAT_W]),
+      .o_read_data (ram_entry[DATA_W]),
       .i_write     (column_write_r[DATA_COLUMNS]),
       .i_write_addr(column_write_addr_r[DATA_COLUMNS]),
-      .i_write_data(in_entry_r[BEAT_W])
+      .i_write_data(in_entry_r[DATA_W])
   );
 
   // ===========================================================================
@@ -263,9 +267,11 @@ module yf_egress_fifo
     skid_r <= skid_nxt;
   end
 
+  // The input register loads only with a beat, so the flag of an empty head
+  // can be unknown or left over and is held low.
   assign o_rx_tvalid = head_valid_r;
-  assign o_rx_tdata  = head_r[BEAT_W-1:0];
-  assign o_rx_tuser  = head_r[BEAT_W];
+  assign o_rx_tdata  = head_r[DATA_W-1:0];
+  assign o_rx_tuser  = head_valid_r && head_r[DATA_W];
 
   // ===========================================================================
   // Events
@@ -284,6 +290,10 @@ module yf_egress_fifo
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  if (DATA_W % COLUMN_W != 0 || DEPTH != 2 ** $clog2(DEPTH)) begin : g_shape
+    $error("yf_egress_fifo: DATA_W must be whole columns and DEPTH a power of two");
+  end
+
   logic   check_stall_r;
   entry_t check_head_r;
 
