@@ -157,6 +157,14 @@ beat did not skip the RAM, which leaves a free word to be written again.
 Synthesis joins registers that are equal from reset on, so the flow keeps
 them apart for ``yf_egress`` (``tools/README.rst``).
 
+The proof ``formal/fifo_order/egress_fifo_order.sby`` (``make formal``)
+takes the FIFO at a depth of 8 with 2 data bits and every column in
+registers. It proves that ``o_rx_tvalid`` follows the count of beats taken
+and not yet transferred, which holds the latency of 2 cycles into an empty
+FIFO, that a beat is dropped exactly when the FIFO holds its depth, that the
+next beat taken after a drop is flagged, and that every beat leaves in order
+with its data and flag.
+
 5. Framing to the inner decoder
 ===============================
 
