@@ -132,14 +132,12 @@ module yf_egress_stc
   // ===========================================================================
   // Pacing
   // ===========================================================================
-  // i_frame_beat marks a frame beat at the inputs of the staircase decoder,
-  // which hands a tile row over 5 cycles after such a beat. Host beats of a
-  // lock leave one per frame beat, in the cycle 2 cycles after the hand-over
-  // slot of that beat, so that a tile row handed over in a beat can send its
-  // first host beat in the same beat. Their times then count in frame beats
-  // alone, whatever the line gaps. After a flush, and before the first tile
-  // row of a lock, no frame beats follow, and the host beats held leave one
-  // per cycle.
+  // Host beats of a lock leave one per frame beat, so that their times count
+  // in frame beats alone, whatever the line gaps. The decoder hands a tile row
+  // over 5 cycles after its frame beat at i_frame_beat, and the send slot of
+  // that beat follows 2 cycles later, when the tile row can first send. After
+  // a flush, and before the first tile row of a lock, no frame beats follow
+  // and every cycle is a send slot.
   localparam int unsigned TILE_BEAT_DELAY = 5;
   localparam int unsigned SEND_BEAT_DELAY = TILE_BEAT_DELAY + 2;
 
@@ -308,7 +306,7 @@ module yf_egress_stc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_run, i_flush, i_frame_beat, i_tile_valid}
   ))
-  else $error("yf_egress_stc: unknown run, flush or tile valid");
+  else $error("yf_egress_stc: unknown run, flush, frame beat or tile valid");
 
   a_tile_flags_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tile_valid |-> !$isunknown(
@@ -325,9 +323,7 @@ module yf_egress_stc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_r <= QUEUE_W'(QUEUE_DEPTH))
   else $error("yf_egress_stc: queue count out of range");
 
-  // A tile row is handed over only in the slot of a frame beat, so the
-  // pacing holds. The delay line starts empty after a stop, and the tile rows
-  // then taken start a lock.
+  // A tile row of a running lock arrives only in the hand-over slot of a beat.
   a_tile_in_beat_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept && paced |-> beat_line_r[TILE_BEAT_DELAY-1])
