@@ -1,4 +1,2 @@
-yf_gf_pkg.sv
-yf_gf_mul.sv
 yf_bch_hd_t3.sv
 yf_bch_hd_stc.sv

@@ -1,4 +1,3 @@
--F yf_bch_hd_stc.f
 yf_stc_win_pkg.sv
 yf_stc_win_arrival.sv
 yf_stc_win_timing.sv

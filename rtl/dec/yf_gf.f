@@ -1,0 +1,2 @@
+yf_gf_pkg.sv
+yf_gf_mul.sv
