@@ -134,8 +134,9 @@ SYNTH_TIMED = $(if $(strip $(SYNTH_KEEP)),$(SYNTH_DIR)/modules/$(SYNTH_TOP).v,$(
 # Units
 # =============================================================================
 # Each unit alone reads the package and the common cells ahead of its own
-# list, which holds only its sources. SYNTH_SOURCE names the folder that
-# holds rtl/, such as an export of one commit.
+# list, which holds only its sources. A unit that needs other lists names
+# them ahead of its own, separated by commas. SYNTH_SOURCE names the folder
+# that holds rtl/, such as an export of one commit.
 SYNTH_SOURCE ?= $(CURDIR)
 SYNTH_UNITS := \
   yf_txfrm:rtl/tx/yf_txfrm.f \
@@ -150,8 +151,8 @@ SYNTH_UNITS := \
 # make synth-stc-units. synth-table lists them as not run until they are.
 SYNTH_STC_UNITS := \
   yf_ham_sd:rtl/dec/yf_ham_sd.f \
-  yf_bch_hd_stc:rtl/dec/yf_bch_hd_stc.f \
-  yf_stc_win:rtl/dec/yf_stc_win.f
+  yf_bch_hd_stc:rtl/dec/yf_gf.f,rtl/dec/yf_bch_hd_stc.f \
+  yf_stc_win:rtl/dec/yf_gf.f,rtl/dec/yf_bch_hd_stc.f,rtl/dec/yf_stc_win.f
 
 # The decoder parts that the top takes as boxes, each built once from the
 # whole list. The engines repeat 24 and 16 times and stand in the top as
@@ -463,8 +464,9 @@ synth-units:
 	@failed=0; \
 	for pair in $(SYNTH_UNITS); do \
 	  unit=$${pair%%:*}; \
-	  printf '%s\n' "-F $(abspath $(SYNTH_SOURCE))/rtl/pkg/yf_pkg.f" "-F $(abspath $(SYNTH_SOURCE))/rtl/common/yf_common.f" \
-	    "-F $(abspath $(SYNTH_SOURCE))/$${pair#*:}" > $(SYNTH_BUILD)/$$unit.f; \
+	  lists=$${pair#*:}; \
+	  { printf '%s\n' "-F $(abspath $(SYNTH_SOURCE))/rtl/pkg/yf_pkg.f" "-F $(abspath $(SYNTH_SOURCE))/rtl/common/yf_common.f"; \
+	    for list in $${lists//,/ }; do echo "-F $(abspath $(SYNTH_SOURCE))/$$list"; done; } > $(SYNTH_BUILD)/$$unit.f; \
 	  $(MAKE) --no-print-directory synth-one SYNTH_TOP=$$unit SYNTH_FILES=$(SYNTH_BUILD)/$$unit.f SYNTH_MODEL=0 \
 	    SYNTH_SKIP=$(SYNTH_SOURCE)/rtl/common/macros/yf_macros.f \
 	    || failed=$$((failed + 1)); \
