@@ -19,7 +19,9 @@ specification, section 5.
 Both engines are fully pipelined. Every register moves only when
 ``i_enable`` is high, so a stall of the receive datapath stretches the
 latency in cycles and changes nothing in enabled cycles. Only the valid
-pipeline is reset.
+pipeline is reset. The data registers of each stage are clocked through a
+clock gate (``yf_clk_gate``) whose enable is the load of the stage, so they
+carry no register enable.
 
 2. Component word decoder
 =========================

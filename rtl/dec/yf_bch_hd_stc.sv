@@ -92,15 +92,35 @@ module yf_bch_hd_stc #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable && i_valid) begin
-      delay_word_r[0] <= i_word;
+  // Each word register is clocked only in the cycles of its load, because a
+  // load enable would reach every bit of the word in every stage.
+  logic [DELAY:0] load;
+  logic [DELAY:0] stage_clk;
+
+  assign load = {(DELAY + 1) {i_enable}} & {delay_valid_r[DELAY-1:0], i_valid};
+
+  for (genvar s = 0; s <= DELAY; s++) begin : g_stage
+    yf_clk_gate u_clk_gate (
+        .i_clk        (i_clk),
+        .i_enable     (load[s]),
+        .i_test_enable(1'b0),
+        .o_clk        (stage_clk[s])
+    );
+
+    logic [N-1:0] word_nxt;
+    logic [N-1:0] word_r;
+
+    if (s == 0) begin : g_input
+      assign word_nxt = i_word;
+    end else begin : g_delay
+      assign word_nxt = delay_word_r[s-1];
     end
-    for (int unsigned s = 1; s <= DELAY; s++) begin
-      if (i_enable && delay_valid_r[s-1]) begin
-        delay_word_r[s] <= delay_word_r[s-1];
-      end
+
+    always_ff @(posedge stage_clk[s]) begin
+      word_r <= word_nxt;
     end
+
+    assign delay_word_r[s] = word_r;
   end
 
   // ===========================================================================
@@ -133,14 +153,13 @@ module yf_bch_hd_stc #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_enable && delay_valid_r[0]) begin
-      syndrome_s1_r          <= s1_nxt;
-      syndrome_s3_r          <= s3_nxt;
-      syndrome_s5_r          <= s5_nxt;
-      syndrome_parity_even_r <= ^(delay_word_r[0] & EVEN_BITS);
-      syndrome_parity_odd_r  <= ^(delay_word_r[0] & ~EVEN_BITS);
-    end
+  // the syndromes load with the first delay stage
+  always_ff @(posedge stage_clk[1]) begin
+    syndrome_s1_r          <= s1_nxt;
+    syndrome_s3_r          <= s3_nxt;
+    syndrome_s5_r          <= s5_nxt;
+    syndrome_parity_even_r <= ^(delay_word_r[0] & EVEN_BITS);
+    syndrome_parity_odd_r  <= ^(delay_word_r[0] & ~EVEN_BITS);
   end
 
   // ===========================================================================

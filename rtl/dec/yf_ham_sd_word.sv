@@ -44,6 +44,22 @@ module yf_ham_sd_word
   assign load = {LATENCY{i_enable}} & {valid_r[LATENCY-2:0], i_valid};
 
   // ===========================================================================
+  // Stage clock gates
+  // ===========================================================================
+  // Each stage bank is clocked only in the cycles of its load, because a
+  // load enable would reach every register of the stage.
+  logic [LATENCY-1:0] stage_clk;
+
+  for (genvar s = 0; s < LATENCY; s++) begin : g_stage_gate
+    yf_clk_gate u_clk_gate (
+        .i_clk        (i_clk),
+        .i_enable     (load[s]),
+        .i_test_enable(1'b0),
+        .o_clk        (stage_clk[s])
+    );
+  end
+
+  // ===========================================================================
   // Stage 1: hard decisions and reliabilities
   // ===========================================================================
   // -16 has no positive counterpart in five bits and is taken as -15.
@@ -66,11 +82,9 @@ module yf_ham_sd_word
   logic     [HAM_N-1:0] input_hard_r;
   ham_rel_t [HAM_N-1:0] input_rel_r;
 
-  always_ff @(posedge i_clk) begin
-    if (load[0]) begin
-      input_hard_r <= hard_nxt;
-      input_rel_r  <= rel_nxt;
-    end
+  always_ff @(posedge stage_clk[0]) begin
+    input_hard_r <= hard_nxt;
+    input_rel_r  <= rel_nxt;
   end
 
   // ===========================================================================
@@ -117,13 +131,11 @@ module yf_ham_sd_word
   logic          [ HAM_N-1:0]               group_hard_r;
   ham_rel_t      [ HAM_N-1:0]               group_rel_r;
 
-  always_ff @(posedge i_clk) begin
-    if (load[1]) begin
-      group_r          <= group_nxt;
-      group_syndrome_r <= hard_syndrome;
-      group_hard_r     <= input_hard_r;
-      group_rel_r      <= input_rel_r;
-    end
+  always_ff @(posedge stage_clk[1]) begin
+    group_r          <= group_nxt;
+    group_syndrome_r <= hard_syndrome;
+    group_hard_r     <= input_hard_r;
+    group_rel_r      <= input_rel_r;
   end
 
   // ===========================================================================
@@ -148,13 +160,11 @@ module yf_ham_sd_word
   logic          [ HAM_N-1:0]               half_hard_r;
   ham_rel_t      [ HAM_N-1:0]               half_rel_r;
 
-  always_ff @(posedge i_clk) begin
-    if (load[2]) begin
-      half_r          <= half_nxt;
-      half_syndrome_r <= group_syndrome_r;
-      half_hard_r     <= group_hard_r;
-      half_rel_r      <= group_rel_r;
-    end
+  always_ff @(posedge stage_clk[2]) begin
+    half_r          <= half_nxt;
+    half_syndrome_r <= group_syndrome_r;
+    half_hard_r     <= group_hard_r;
+    half_rel_r      <= group_rel_r;
   end
 
   // ===========================================================================
@@ -215,17 +225,15 @@ module yf_ham_sd_word
   logic          [       HAM_N-1:0] pattern_hard_r;
   ham_rel_t      [       HAM_N-1:0] pattern_rel_all_r;
 
-  always_ff @(posedge i_clk) begin
-    if (load[3]) begin
-      for (int i = 0; i < HAM_LRPS; i++) begin
-        pattern_position_r[i] <= lrp[i].position;
-        pattern_rel_r[i]      <= lrp[i].rel;
-      end
-      pattern_syndrome_r <= pattern_syndrome_nxt;
-      pattern_base_r     <= pattern_base_nxt;
-      pattern_hard_r     <= half_hard_r;
-      pattern_rel_all_r  <= half_rel_r;
+  always_ff @(posedge stage_clk[3]) begin
+    for (int i = 0; i < HAM_LRPS; i++) begin
+      pattern_position_r[i] <= lrp[i].position;
+      pattern_rel_r[i]      <= lrp[i].rel;
     end
+    pattern_syndrome_r <= pattern_syndrome_nxt;
+    pattern_base_r     <= pattern_base_nxt;
+    pattern_hard_r     <= half_hard_r;
+    pattern_rel_all_r  <= half_rel_r;
   end
 
   // ===========================================================================
@@ -268,15 +276,13 @@ module yf_ham_sd_word
   ham_pos_t    [    HAM_LRPS-1:0] metric_position_r;
   logic        [       HAM_N-1:0] metric_hard_r;
 
-  always_ff @(posedge i_clk) begin
-    if (load[4]) begin
-      metric_candidate_r       <= candidate_nxt;
-      metric_toggle_r          <= toggle_nxt;
-      metric_toggle_position_r <= toggle_position_nxt;
-      metric_r                 <= metric_nxt;
-      metric_position_r        <= pattern_position_r;
-      metric_hard_r            <= pattern_hard_r;
-    end
+  always_ff @(posedge stage_clk[4]) begin
+    metric_candidate_r       <= candidate_nxt;
+    metric_toggle_r          <= toggle_nxt;
+    metric_toggle_position_r <= toggle_position_nxt;
+    metric_r                 <= metric_nxt;
+    metric_position_r        <= pattern_position_r;
+    metric_hard_r            <= pattern_hard_r;
   end
 
   // ===========================================================================
@@ -330,15 +336,13 @@ module yf_ham_sd_word
   ham_pos_t     [HAM_LRPS-1:0] select_position_r;
   logic         [   HAM_N-1:0] select_hard_r;
 
-  always_ff @(posedge i_clk) begin
-    if (load[5]) begin
-      select_fail_r            <= select_fail_nxt;
-      select_pattern_r         <= select_pattern_nxt;
-      select_toggle_r          <= select_toggle_nxt;
-      select_toggle_position_r <= select_toggle_position_nxt;
-      select_position_r        <= metric_position_r;
-      select_hard_r            <= metric_hard_r;
-    end
+  always_ff @(posedge stage_clk[5]) begin
+    select_fail_r            <= select_fail_nxt;
+    select_pattern_r         <= select_pattern_nxt;
+    select_toggle_r          <= select_toggle_nxt;
+    select_toggle_position_r <= select_toggle_position_nxt;
+    select_position_r        <= metric_position_r;
+    select_hard_r            <= metric_hard_r;
   end
 
   // ===========================================================================
