@@ -313,3 +313,54 @@ from random information bits, the scrambler of the model and random row and
 block flags. It holds a flush in the middle of a block with tile rows after
 it, a stop, and tile rows that must be discarded, and the test compares
 every host beat and flag that leaves the FIFO.
+
+7. Clock gates
+==============
+
+7.1 Idle decoder
+----------------
+
+Only the decoder of ``CTRL.MODE`` receives data, so ``yf_top`` clocks each
+decoder through its own ``yf_idle_gate``, which holds one ``yf_clk_gate``.
+The gate of a decoder is open while its mode is selected, while ``i_rst_n``
+is low and while the receive direction is stopped. It stays open for
+``HOLD_CYCLES`` (64) cycles after the last of these conditions ends and then
+closes. The gates of both directions are given in the following table.
+
+==================  ==============  ===============================================
+Gate                Clocks          Open while
+==================  ==============  ===============================================
+``u_brd_dec_gate``  ``u_brd_dec``   ``CTRL.MODE`` is 0, in reset or receive stopped
+``u_stc_dec_gate``  ``u_stc_dec``   ``CTRL.MODE`` is 1, in reset or receive stopped
+``u_brd_enc_gate``  ``u_brd_enc``   braided run, in reset or transmit stopped
+``u_stc_enc_gate``  ``u_stc_enc``   staircase run, in reset or transmit stopped
+==================  ==============  ===============================================
+
+A mode change reaches the decoder of the old mode as a flush two cycles after
+``CTRL.MODE`` changes. The rows and tile rows read before the flush are
+handed over within 16 cycles of it, and the engines are reset by it, so the
+decoder is empty long before its gate closes. A change back opens the gate in
+the cycle in which ``CTRL.MODE`` changes, two cycles ahead of the flush from
+the framer. The decoder then starts from the state that this flush leaves,
+as it did while it was clocked all the time. The hold after a reset covers
+the registered engine resets inside the decoders, which follow
+``i_rst_n`` by one cycle.
+
+The transmit encoders are gated in the same way. The mode is the one taken
+at the transmit start, and a stopped run clears the encoder of the other
+mode before its gate closes.
+
+Nothing changes at the ports. Assertions in ``yf_top`` report a frame beat,
+a codeword or a hand-over at a decoder in a cycle in which its gate is
+closed, a transfer at a gated encoder, and a closed gate while ``i_rst_n``
+is low or its direction is stopped.
+
+7.2 Engine stages
+-----------------
+
+The soft engines (``yf_siso``) run on a clock gated by their pipeline
+enable. In ``yf_ham_sd`` and ``yf_bch_hd_stc`` the data registers of every
+pipeline stage sit behind a clock gate of their own, whose enable is the
+load of that stage, the pipeline enable together with the valid bit of the
+word that enters the stage. This keeps every register value as it was with
+register enables. The valid pipelines keep their enables and their reset.

@@ -135,7 +135,10 @@ words in 2268 beats.
 
 The transmit section of ``yf_top`` takes ``CTRL.MODE`` in the first cycle of
 a run, as ``STATUS.TX_MODE`` does. Only the encoder of that mode runs, and
-its coded stream goes to the framer.
+its coded stream goes to the framer. The clock of the other encoder stops 64
+cycles after the start, once its low ``i_run`` has cleared it, and runs
+again while ``i_rst_n`` is low or the transmit direction is stopped
+(receive units, section 7.1).
 
 6. Synthesis
 ============

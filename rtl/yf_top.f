@@ -15,4 +15,5 @@
 -F tx/yf_txfrm.f
 -F rx/yf_rxfrm.f
 -F rx/yf_egress.f
+top/yf_idle_gate.sv
 top/yf_top.sv

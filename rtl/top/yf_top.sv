@@ -166,6 +166,33 @@ module yf_top
   assign brd_run = tx_run && (tx_mode == MODE_BRAIDED);
   assign stc_run = tx_run && (tx_mode == MODE_STAIRCASE);
 
+  // Encoder clock gates
+  // The encoder of the other mode is held cleared by its stopped run, so its
+  // clock stops once the clear has reached it. Both run while the direction
+  // is stopped, where a start can take either mode.
+  logic brd_enc_enable;
+  logic brd_enc_clk;
+  logic stc_enc_enable;
+  logic stc_enc_clk;
+
+  yf_idle_gate u_brd_enc_gate (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_reset (!tx_run),
+      .i_active(brd_run),
+      .o_enable(brd_enc_enable),
+      .o_clk   (brd_enc_clk)
+  );
+
+  yf_idle_gate u_stc_enc_gate (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_reset (!tx_run),
+      .i_active(stc_run),
+      .o_enable(stc_enc_enable),
+      .o_clk   (stc_enc_clk)
+  );
+
   yf_ingress u_ingress (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -183,7 +210,7 @@ module yf_top
   );
 
   yf_brd_enc u_brd_enc (
-      .i_clk        (i_clk),
+      .i_clk        (brd_enc_clk),
       .i_rst_n      (i_rst_n),
       .i_run        (brd_run),
       .i_info_valid (info_valid),
@@ -197,7 +224,7 @@ module yf_top
   );
 
   yf_stc_enc u_stc_enc (
-      .i_clk        (i_clk),
+      .i_clk        (stc_enc_clk),
       .i_rst_n      (i_rst_n),
       .i_run        (stc_run),
       .i_info_valid (info_valid),
@@ -261,8 +288,36 @@ module yf_top
       .o_frame_event    (rx_frame_event)
   );
 
+  // Decoder clock gates
+  // The decoder of the other mode stops once the flush of the mode change
+  // has drained it. A change back opens its gate two cycles ahead of the
+  // flush from the framer, which then starts it as after any flush. Both run
+  // while the direction is stopped, so that the stop reaches both.
+  logic brd_dec_enable;
+  logic brd_dec_clk;
+  logic stc_dec_enable;
+  logic stc_dec_clk;
+
+  yf_idle_gate u_brd_dec_gate (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_reset (!rx_run),
+      .i_active(config_q.mode == MODE_BRAIDED),
+      .o_enable(brd_dec_enable),
+      .o_clk   (brd_dec_clk)
+  );
+
+  yf_idle_gate u_stc_dec_gate (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_reset (!rx_run),
+      .i_active(config_q.mode == MODE_STAIRCASE),
+      .o_enable(stc_dec_enable),
+      .o_clk   (stc_dec_clk)
+  );
+
   yf_brd_dec u_brd_dec (
-      .i_clk              (i_clk),
+      .i_clk              (brd_dec_clk),
       .i_rst_n            (i_rst_n),
       .i_ext_scale        (config_q.ext_scale),
       .i_beat             (frame_beat),
@@ -279,7 +334,7 @@ module yf_top
   );
 
   yf_stc_dec u_stc_dec (
-      .i_clk               (i_clk),
+      .i_clk               (stc_dec_clk),
       .i_rst_n             (i_rst_n),
       .i_words_valid       (words_valid),
       .i_words_index       (words_index),
@@ -316,5 +371,40 @@ module yf_top
       .o_drop_event       (fifo_drop_event),
       .o_failed_beat_event(failed_beat_event)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // A coder whose gate is closed in a cycle takes no edge at its end, so
+  // nothing may enter or leave it in that cycle.
+  a_brd_dec_gated_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !brd_dec_enable |-> !frame_beat && !row_valid)
+  else $error("yf_top: beat or row at the gated braided decoder");
+
+  a_stc_dec_gated_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !stc_dec_enable |-> words_valid == '0 && !tile_valid)
+  else $error("yf_top: codewords or tile row at the gated staircase decoder");
+
+  a_brd_enc_gated_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !brd_enc_enable |-> !brd_info_ready && !brd_coded_valid)
+  else $error("yf_top: transfer at the gated braided encoder");
+
+  a_stc_enc_gated_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !stc_enc_enable |-> !stc_info_ready && !stc_coded_valid)
+  else $error("yf_top: transfer at the gated staircase encoder");
+
+  a_gates_open_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n || !rx_run |-> brd_dec_enable && stc_dec_enable)
+  else $error("yf_top: decoder gate closed while the receive direction is in reset");
+
+  a_enc_gates_open_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n || !tx_run |-> brd_enc_enable && stc_enc_enable)
+  else $error("yf_top: encoder gate closed while the transmit direction is in reset");
+`endif
 
 endmodule
