@@ -684,17 +684,20 @@ module tb_top;
     join
   endtask
 
-  // Waits for the end of the line file. A counter snapshot with clear and
-  // changes of CTRL.MODE (RX_MODE_BEAT1, RX_MODE_BEAT2, ...) can be placed at
-  // line beats given by plusargs.
+  // Waits for the end of the line file. A counter snapshot with clear, an RX
+  // soft reset and changes of CTRL.MODE (RX_MODE_BEAT1, RX_MODE_BEAT2, ...)
+  // can be placed at line beats given by plusargs.
   task automatic rx_drive_line();
     int unsigned snapshot_beat;
+    int unsigned reset_beat;
     int unsigned beat;
     int unsigned mode_beats[$];
     bit          snapshot_due;
+    bit          reset_due;
     logic [31:0] ctrl_value;
 
     snapshot_due = $value$plusargs("RX_SNAPSHOT_BEAT=%d", snapshot_beat);
+    reset_due = $value$plusargs("RX_SOFT_RESET_BEAT=%d", reset_beat);
     for (int k = 1; $value$plusargs($sformatf("RX_MODE_BEAT%0d=%%d", k), beat); k++)
       mode_beats.push_back(beat);
     while (!u_line_rx.done) begin
@@ -702,6 +705,10 @@ module tb_top;
       if (snapshot_due && u_line_rx.beats_driven >= snapshot_beat) begin
         snapshot_due = 1'b0;
         log_counters("line", CNT_CLEAR);
+      end
+      if (reset_due && u_line_rx.beats_driven >= reset_beat) begin
+        reset_due = 1'b0;
+        rx_soft_reset();
       end
       if (mode_beats.size() > 0 && u_line_rx.beats_driven >= mode_beats[0]) begin
         void'(mode_beats.pop_front());
@@ -716,8 +723,8 @@ module tb_top;
         log_status();
       end
     end
-    check(!snapshot_due && mode_beats.size() == 0,
-          "the line ended before a planned snapshot or mode change");
+    check(!snapshot_due && !reset_due && mode_beats.size() == 0,
+          "the line ended before a planned snapshot, soft reset or mode change");
   endtask
 
   task automatic wait_rx_idle(input int cycles);
