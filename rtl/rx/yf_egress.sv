@@ -13,7 +13,7 @@ module yf_egress
     input  logic                 i_row_first,
     input  brd_row_info_t        i_row_info,
     input  logic                 i_row_fail,
-    input  logic [HAM_WORDS-1:0] i_words_valid = '1,
+    input  logic [HAM_WORDS-1:0] i_words_valid,
     input  logic                 i_tile_valid,
     input  logic                 i_tile_first,
     input  stc_tile_info_t       i_tile_info,
@@ -53,9 +53,7 @@ module yf_egress
   // ===========================================================================
   // Staircase gearbox
   // ===========================================================================
-  // i_words_valid is the codeword valid of the staircase decoder inputs, and
-  // any bit set marks a frame beat. Left open, every cycle counts as a frame
-  // beat and host beats leave one per cycle.
+  // Any codeword valid of the staircase decoder inputs marks a frame beat
   logic  frame_beat;
   logic  stc_valid;
   logic  stc_first;

@@ -359,6 +359,7 @@ module yf_top
       .i_row_first        (row_first),
       .i_row_info         (row_info),
       .i_row_fail         (row_fail),
+      .i_words_valid      (words_valid),
       .i_tile_valid       (tile_valid),
       .i_tile_first       (tile_first),
       .i_tile_info        (tile_info),
