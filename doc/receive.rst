@@ -407,8 +407,6 @@ gaps         2          10 percent       4 to 23              1,459             
 In every run each of the 1,912 positions keeps its frame beats and leaves 4
 cycles after a frame beat.
 
-every host beat and flag that leaves the FIFO.
-
 7. Clock gates
 ==============
 
