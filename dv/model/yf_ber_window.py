@@ -36,7 +36,7 @@ MAX_EXTEND = 4
 # stops once it has this many and its least rounds
 MODES = {
     "quick": dict(points=(13.5, 13.6), batches=(1, 2), errors=200),
-    "full": dict(points=(13.3, 13.4, 13.5, 13.6, 13.7), batches=(2, 8), errors=2000),
+    "full": dict(points=(13.0, 13.05, 13.1, 13.15, 13.2, 13.3), batches=(2, 8), errors=2000),
 }
 
 # one-slot visibility with every FE column written is the ordered model
@@ -68,9 +68,17 @@ def trial(esn0_db, engine, scales, seed, schedule):
     # the first rows see known history and the last miss their partners
     counted = slice(braid.SPAN, ROWS - braid.SPAN)
     errors = final[:, :, counted, :, :braid.INFO_COLUMNS] != lanes[:, :, counted]
+    error_rows = errors.any(axis=(3, 4))
+
+    # block rows in error that leave without a fail flag
+    flags = core.egress_fail.reshape(coded.shape[:3])[:, :, counted]
+    if (flags < 0).any():
+        raise RuntimeError("a counted block row did not leave the window")
     return dict(bits=errors.size, errors=int(errors.sum()),
                 lane_errors=errors.sum(axis=(0, 2, 3, 4)).tolist(),
-                rows_in_error=int(errors.any(axis=(3, 4)).sum()),
+                rows_in_error=int(error_rows.sum()),
+                flagged=int(flags.sum()),
+                unflagged_error_rows=int((error_rows & (flags == 0)).sum()),
                 soft_failures=core.stats["soft_failures"],
                 soft_decodes=core.stats["soft_decodes"])
 
@@ -92,8 +100,8 @@ def seed_of(esn0_db, batch, worker, workers):
 # =============================================================================
 def measure(pool, variant, esn0_db, mode, scales, schedule, workers):
     """Rounds at one point; both variants use the same seeds."""
-    total = dict(bits=0, errors=0, lane_errors=[0, 0], rows_in_error=0,
-                 soft_failures=0, soft_decodes=0)
+    total = dict(bits=0, errors=0, lane_errors=[0, 0], rows_in_error=0, flagged=0,
+                 unflagged_error_rows=0, soft_failures=0, soft_decodes=0)
     least, most = mode["batches"]
     for batch in range(most):
         jobs = [(variant, esn0_db, seed_of(esn0_db, batch, worker, workers), scales, schedule)
@@ -136,7 +144,8 @@ def sweep(pool, variant, mode, scales, schedule, workers, log):
             points[esn0_db] = point
             log(f"{variant:6s} {esn0_db:6.2f} dB  bits {point['bits']:>11d}  "
                 f"errors {point['errors']:>8d} (lanes {point['lane_errors'][0]:>7d} "
-                f"{point['lane_errors'][1]:>7d}, rows {point['rows_in_error']:>5d})  "
+                f"{point['lane_errors'][1]:>7d}, rows {point['rows_in_error']:>5d}, "
+                f"flagged {point['flagged']:>5d}, missed {point['unflagged_error_rows']:>3d})  "
                 f"BER {point['errors'] / point['bits']:.3e}  "
                 f"soft fails {point['soft_failures'] / point['soft_decodes']:.2e}  "
                 f"{time.time() - begin:6.1f} s")
@@ -166,6 +175,7 @@ def main():
     parser.add_argument("--quick", action="store_true",
                         help="few bits, checks the 0.2 dB limit only")
     parser.add_argument("--workers", type=int, default=WORKERS)
+    parser.add_argument("--points", type=float, nargs="+", help="Es/N0 points in dB")
     parser.add_argument("--scales", type=int, nargs=3, default=braid.DEFAULT_SCALES)
     parser.add_argument("--schedule", choices=sorted(SCHEDULES), default="exact")
     parser.add_argument("--variants", nargs="+", default=["float", "fixed"],
@@ -173,7 +183,9 @@ def main():
     arguments = parser.parse_args()
 
     mode_name = "quick" if arguments.quick else "full"
-    mode = MODES[mode_name]
+    mode = dict(MODES[mode_name])
+    if arguments.points:
+        mode["points"] = tuple(arguments.points)
     scales = tuple(arguments.scales)
     begin = time.time()
 
@@ -192,15 +204,24 @@ def main():
                                      arguments.workers, log)
 
     log("")
-    log(f"{'variant':8s} {'Es/N0 at 1e-4':>14s} {'bits':>12s} {'errors':>8s}")
+    log(f"{'variant':8s} {'Es/N0 at 1e-4':>14s} {'bits':>12s} {'errors':>8s} {'missed':>6s}")
     status = 0
+    missed = 0
     for variant, (points, esn0_db) in results.items():
         bits = sum(point["bits"] for point in points.values())
         errors = sum(point["errors"] for point in points.values())
         text = "not bracketed" if esn0_db is None else f"{esn0_db:.3f} dB"
-        log(f"{variant:8s} {text:>14s} {bits:>12d} {errors:>8d}")
+
+        # unflagged rows in error at the points past the 1e-4 crossing
+        above = [point for esn0, point in points.items()
+                 if esn0_db is not None and esn0 >= esn0_db]
+        variant_missed = sum(point["unflagged_error_rows"] for point in above)
+        missed += variant_missed
+        log(f"{variant:8s} {text:>14s} {bits:>12d} {errors:>8d} {variant_missed:>6d}")
         if esn0_db is None:
             status = 1
+    if missed:
+        log(f"FAIL: {missed} block rows in error left without a fail flag at or above 1e-4")
 
     if status:
         log("FAIL: 1e-4 not bracketed")
@@ -211,7 +232,7 @@ def main():
         loss = results["fixed"][1] - results["float"][1]
         verdict = "PASS" if loss <= LIMIT_DB else "FAIL"
         log(f"fixed-point loss {loss:+.3f} dB, limit {LIMIT_DB} dB: {verdict}")
-        status = 0 if loss <= LIMIT_DB else 1
+        status = 0 if loss <= LIMIT_DB and not missed else 1
     log(f"run time {time.time() - begin:.0f} s")
     return status
 

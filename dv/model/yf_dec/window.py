@@ -337,14 +337,18 @@ def decode_lanes(llr, engine, scales=DEFAULT_SCALES, **options):
     """Decode lane LLRs [lane, R, r, 128] from a lock at row 0.
 
     Every slot up to the last stage 5 decode runs. Returns the final bits of
-    that shape and the core. Rows within 21 of the end miss front decodes,
-    so their final words are incomplete.
+    that shape and the core, whose egress_fail holds the egress fail flag of
+    each lane and block row (-1 for rows that did not leave). Rows within 21
+    of the end miss front decodes, so their final words are incomplete.
     """
     lanes, rows = llr.shape[:2]
     core = Core(engine, scales, lanes, rows, **options)
     core.llr[:, SPAN * ROW_BITS:] = llr.reshape(lanes, -1)
+    core.egress_fail = np.full((lanes, rows), -1, dtype=np.int8)
     for slot in range(rows + STAGE_LAG * (STAGES - 1)):
-        core.slot(slot)
+        leaving = core.slot(slot)
+        if leaving is not None:
+            core.egress_fail[:, leaving["row"]] = leaving["fail"]
     final = core.final[:, SPAN * ROW_BITS:].reshape(llr.shape)
     return final, core
 
