@@ -201,6 +201,11 @@ def draw(options):
                  for word in run_tests.expand_list(lists[0], ROOT, [], set())]
     except (run_tests.ListError, ValueError) as error:
         raise SystemExit(f"mutants: {lists[0]} holds an option or a missing source, {error}")
+    if options.files:
+        missing = set(options.files) - {str(file) for file in files}
+        if missing:
+            raise SystemExit(f"mutants: {' '.join(sorted(missing))} not in {lists[0].name}")
+        files = [file for file in files if str(file) in options.files]
     tests = read_tests(ROOT)
     if options.test and options.test not in tests:
         raise SystemExit(f"mutants: no test {options.test} in dv/tests/*.list")
@@ -583,6 +588,7 @@ def main():
     draw_parser.add_argument("unit")
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--test", help="test that must kill the rows")
+    draw_parser.add_argument("--files", nargs="+", help="draw only from these sources of the unit")
     run_parser = commands.add_parser("run", help="run every row")
     run_parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--id", action="append", help="run only this row (repeatable)")
