@@ -508,8 +508,74 @@ module yf_bch_hd_t3 #(
       && !(o_loc_valid[1] && o_loc_valid[2] && o_locator[1] == o_locator[2]))
   else $error("yf_bch_hd_t3: two equal locators");
 
-  // The proofs run on two-state models, so the X checks stay in simulation.
+  // Simulation form of the proved result. The proof harness states that the
+  // locators are those of the sent error, which the solver cannot know, and
+  // here the locators of a decode must give back its syndromes and parities.
 `ifndef FORMAL
+  // syndromes and parities delayed by LATENCY enabled cycles
+  logic [LATENCY-1:0][M-1:0] s1_history_r;
+  logic [LATENCY-1:0][M-1:0] s3_history_r;
+  logic [LATENCY-1:0][M-1:0] s5_history_r;
+  logic [LATENCY-1:0]        parity_even_history_r;
+  logic [LATENCY-1:0]        parity_odd_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      s1_history_r          <= {s1_history_r[LATENCY-2:0], i_s1};
+      s3_history_r          <= {s3_history_r[LATENCY-2:0], i_s3};
+      s5_history_r          <= {s5_history_r[LATENCY-2:0], i_s5};
+      parity_even_history_r <= {parity_even_history_r[LATENCY-2:0], i_parity_even};
+      parity_odd_history_r  <= {parity_odd_history_r[LATENCY-2:0], i_parity_odd};
+    end
+  end
+
+  function automatic logic [M-1:0] power_sum(logic [LOCATORS-1:0] loc_valid,
+                                             logic [LOCATORS-1:0][M-1:0] locator,
+                                             int unsigned power);
+    gf_t sum = '0;
+    gf_t term;
+    for (int unsigned i = 0; i < LOCATORS; i++) begin
+      term = gf_t'(1);
+      for (int unsigned p = 0; p < power; p++) begin
+        term = gf_mul(term, gf_t'(locator[i]), M, gf_poly_t'(POLY));
+      end
+      if (loc_valid[i]) begin
+        sum ^= term;
+      end
+    end
+    return sum[M-1:0];
+  endfunction
+
+  logic [       M-1:0] out_s1;
+  logic [       M-1:0] out_s3;
+  logic [       M-1:0] out_s5;
+  logic [LOCATORS-1:0] out_inside;
+  logic [LOCATORS-1:0] out_even;
+
+  always_comb begin
+    out_s1 = power_sum(o_loc_valid, o_locator, 1);
+    out_s3 = power_sum(o_loc_valid, o_locator, 3);
+    out_s5 = power_sum(o_loc_valid, o_locator, 5);
+    for (int unsigned i = 0; i < LOCATORS; i++) begin
+      out_inside[i] = INSIDE[o_locator[i]];
+      out_even[i]   = EVEN[o_locator[i]];
+    end
+  end
+
+  a_locators_explain_syndromes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && !o_fail)
+      || (out_s1 == s1_history_r[LATENCY-1] && out_s3 == s3_history_r[LATENCY-1]
+      && out_s5 == s5_history_r[LATENCY-1]))
+  else $error("yf_bch_hd_t3: locators do not give the syndromes of their word");
+
+  a_locators_explain_parities :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && !o_fail)
+      || ((o_loc_valid & ~out_inside) == '0
+      && ^(o_loc_valid & out_even) == parity_even_history_r[LATENCY-1]
+      && ^(o_loc_valid & ~out_even) == parity_odd_history_r[LATENCY-1]))
+  else $error("yf_bch_hd_t3: locators outside the word or off its parities");
+
+  // The proofs run on two-state models, so the X checks stay in simulation.
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_enable, i_valid}))
   else $error("yf_bch_hd_t3: unknown enable or valid");

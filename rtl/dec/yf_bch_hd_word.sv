@@ -218,8 +218,41 @@ module yf_bch_hd_word #(
       !o_valid || o_word == (check_word ^ o_correct_mask))
   else $error("yf_bch_hd_word: output word is not the input with the mask applied");
 
-  // X checks, simulation only
+  // Simulation forms of the proved results. The proof harnesses state the
+  // stronger forms with the sent codeword, which the decoder cannot know.
 `ifndef FORMAL
+  // input words delayed by LATENCY enabled cycles, apart from the word delay
+  logic [LATENCY-1:0][N-1:0] input_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_enable) begin
+      input_history_r <= {input_history_r[LATENCY-2:0], i_word};
+    end
+  end
+
+  // syndromes and parity of the output word
+  logic [M-1:0] out_s1;
+  logic [M-1:0] out_s3;
+
+  always_comb begin
+    for (int unsigned j = 0; j < M; j++) begin
+      out_s1[j] = ^(o_word & S1_MASKS[j]);
+      out_s3[j] = ^(o_word & S3_MASKS[j]);
+    end
+  end
+
+  a_own_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_valid || (o_word ^ o_correct_mask) == input_history_r[LATENCY-1])
+  else $error("yf_bch_hd_word: output is not the word that entered %0d enabled cycles before",
+              LATENCY);
+
+  a_decoded_codeword :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(o_valid && !o_fail) || (out_s1 == '0 && out_s3 == '0 && ^o_word == 1'b0))
+  else $error("yf_bch_hd_word: decoded word is not a codeword");
+
+  // X checks
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid || !$isunknown(
       {o_word, o_correct_mask, o_fail, o_count}
