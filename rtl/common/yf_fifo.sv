@@ -122,6 +122,13 @@ module yf_fifo #(
         read_ptr_r
     );
 
+  // the count follows the pushes and pops, as the order proof states it
+  a_count_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_rst_n) || count_r == ($past(
+      i_clear
+  ) ? '0 : COUNT_W'($past(count_r) + COUNT_W'($past(i_push)) - COUNT_W'($past(i_pop)))))
+  else $error("yf_fifo: count is not the last count plus pushes minus pops");
+
   if (2 ** COUNT_W > DEPTH + 1) begin : g_count
     a_count_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT)
