@@ -77,8 +77,36 @@ checked. Expected values come from the injected pattern and from galois. The
 GF(2^4) instance is checked with every codeword and every pattern of up to
 three errors.
 
-``make formal`` proves on the GF(2^4) instance that every pattern of up to
-two errors on any codeword is corrected and every pattern of three errors is
-flagged. The proof is bounded at depth 10, which covers the reset cycle and
-the latency of six cycles with constant inputs, and holds ``i_enable`` high.
-Stalls are covered by simulation only.
+``make formal`` runs the two proofs given in the following table.
+
+=========================  ========  ===========================================
+Job                        Depth     Property
+=========================  ========  ===========================================
+``formal/bch_t2_gf16``     10        GF(2^4), constant inputs, ``i_enable``
+                                     high: every pattern of up to two errors
+                                     on any codeword is corrected and every
+                                     pattern of three errors is flagged
+``formal/bch_t2_stall``    16        GF(2^3), eBCH(8,1), a free word in every
+                                     cycle and ``i_enable`` free: a watched
+                                     word leaves after six enabled cycles with
+                                     the correction or flag of its own
+                                     codeword and error
+=========================  ========  ===========================================
+
+Depth 10 covers the reset cycle, the latency of six cycles and three more.
+Depth 16 covers the reset cycle, the latency and nine stalls of the first
+word, and fewer for the words behind it. The watched word may be any word
+that enters, so it stands for every word, and the other words are left free
+so that a word that mixes with its neighbours is caught. The stall proof
+runs on GF(2^3) to keep the solver time short, because the pipeline control
+does not depend on ``m``, and the field arithmetic is covered by the first
+proof. A stage that moves without ``i_enable`` fails it at step 9.
+
+The proved results cannot be written in the RTL as they stand, because the
+decoder does not know the sent codeword. Its assertions check their
+simulation forms in every test that builds it: the output word with its
+mask undone is the word that entered six enabled cycles before
+(``a_own_word``, from a delay line of its own), a word that is not flagged
+is a codeword (``a_decoded_codeword``), and the valid leaves after six
+enabled cycles (``a_latency``). That three errors are always flagged is
+checked by the vectors of ``bch_hd`` only.
