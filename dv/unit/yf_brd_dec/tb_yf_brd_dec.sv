@@ -215,9 +215,10 @@ module tb_yf_brd_dec;
                  read_beat, beat_offset);
           errors++;
         end
-        if (row_first != first[0] || row_fail != fail[0] || row_ones != ROW_COUNT_W'(ones) ||
-            row_zeros != ROW_COUNT_W'(zeros) ||
-            row_uncorrectable != SLOT_COUNT_W'(uncorrectable)) begin
+        // case inequality, so that an unknown flag or count fails
+        if (row_first !== first[0] || row_fail !== fail[0] || row_ones !== ROW_COUNT_W'(ones) ||
+            row_zeros !== ROW_COUNT_W'(zeros) ||
+            row_uncorrectable !== SLOT_COUNT_W'(uncorrectable)) begin
           $error(
               "row %0d (beat %0d): first %0d fail %0d ones %0d zeros %0d uncorrectable %0d, expected %0d %0d %0d %0d %0d",
               compared, read_beat, row_first, row_fail, row_ones, row_zeros, row_uncorrectable,
