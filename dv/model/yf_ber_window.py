@@ -74,11 +74,15 @@ def trial(esn0_db, engine, scales, seed, schedule):
     flags = core.egress_fail.reshape(coded.shape[:3])[:, :, counted]
     if (flags < 0).any():
         raise RuntimeError("a counted block row did not leave the window")
+    missed = error_rows & (flags == 0)
+    cases = [dict(seed=seed, stream=int(stream), lane=int(lane), row=int(row) + braid.SPAN,
+                  errors=int(errors[stream, lane, row].sum()))
+             for stream, lane, row in zip(*np.nonzero(missed))]
     return dict(bits=errors.size, errors=int(errors.sum()),
                 lane_errors=errors.sum(axis=(0, 2, 3, 4)).tolist(),
                 rows_in_error=int(error_rows.sum()),
                 flagged=int(flags.sum()),
-                unflagged_error_rows=int((error_rows & (flags == 0)).sum()),
+                unflagged_error_rows=int(missed.sum()), missed_rows=cases,
                 soft_failures=core.stats["soft_failures"],
                 soft_decodes=core.stats["soft_decodes"])
 
@@ -101,7 +105,7 @@ def seed_of(esn0_db, batch, worker, workers):
 def measure(pool, variant, esn0_db, mode, scales, schedule, workers):
     """Rounds at one point; both variants use the same seeds."""
     total = dict(bits=0, errors=0, lane_errors=[0, 0], rows_in_error=0, flagged=0,
-                 unflagged_error_rows=0, soft_failures=0, soft_decodes=0)
+                 unflagged_error_rows=0, missed_rows=[], soft_failures=0, soft_decodes=0)
     least, most = mode["batches"]
     for batch in range(most):
         jobs = [(variant, esn0_db, seed_of(esn0_db, batch, worker, workers), scales, schedule)
@@ -149,6 +153,10 @@ def sweep(pool, variant, mode, scales, schedule, workers, log):
                 f"BER {point['errors'] / point['bits']:.3e}  "
                 f"soft fails {point['soft_failures'] / point['soft_decodes']:.2e}  "
                 f"{time.time() - begin:6.1f} s")
+            for case in point["missed_rows"]:
+                log(f"{variant:6s} {esn0_db:6.2f} dB  MISSED: seed {case['seed']} lane pair "
+                    f"{case['stream']} lane {case['lane']} block row {case['row']}, "
+                    f"{case['errors']} bit errors without a fail flag")
 
         # extend the grid until points with errors bracket the target
         if crossing(points) is not None:
