@@ -250,10 +250,12 @@ stages are 20 block rows apart, so their order does not change the result.
 Note that block row ``R`` is converted at stage 4 when block row ``R + 60``
 arrives, while stage 3 of block row ``R + 21`` runs one arrival later. The
 bits of block column 0 of block row ``R`` (one eighth of the row) are thus
-converted before their last front extrinsic is written. The fixed round trips
-and the RAM banking of the RTL are not yet part of the model. When they are
-specified, the model will follow that schedule exactly and the figures of
-section 7 will be measured again.
+converted before their last front extrinsic is written.
+
+The model in ``dv/model/yf_dec/window.py`` follows the slot schedule of the
+window RTL instead (``doc/braided_window.rst``), with its visibility delays,
+its banking and the fail flags of its egress. Section 7.5 gives the study on
+that schedule.
 
 6. Reference model
 ==================
@@ -268,9 +270,11 @@ File                                Contents
 ``dv/model/yf_dec/siso.py``         soft engine, fixed and floating point
 ``dv/model/yf_dec/braid.py``        lane encoder, windowed decoder of section 5
 ``dv/model/yf_dec/channel.py``      DP-16QAM channel, LLRs, quantiser
+``dv/model/yf_dec/window.py``       decoder on the window schedule of section 5
 ``dv/model/yf_dec/sim.py``          one BER trial
 ``dv/model/yf_dec/test_model.py``   checks of the model
-``dv/model/yf_ber.py``              BER study of section 7
+``dv/model/yf_ber.py``              BER study of section 7, idealised schedule
+``dv/model/yf_ber_window.py``       BER study of section 7.5, window schedule
 ==================================  ==============================================
 
 The floating-point variant (``Engine.floating``) applies the same rules to
@@ -419,3 +423,81 @@ earlier lane assignment, in which lane 1 carried every amplitude bit and
 nearly every error, the same study gave 13.500 dB (fixed) and 13.507 dB
 (floating). All figures were measured with the idealised schedule of
 section 5.
+
+7.5 Exact window schedule
+-------------------------
+
+``dv/model/yf_ber_window.py`` runs the study of sections 7.1 and 7.2 on the
+window schedule of section 5. A trial decodes four lane pairs of 800 block
+rows from a lock at block row 0 and counts block rows 21 to 778, which gives
+10,769,664 information bits. A round runs one trial per worker, so the
+seeds and the bits of a round depend on the number of workers. The two
+variants use the same seeds. The grid is extended in steps of 0.1 dB until
+1e-4 is bracketed. The modes are given in the following table.
+
+=======  ==========================================  ======  ======
+Mode     Es/N0 grid (dB)                             Rounds  Errors
+=======  ==========================================  ======  ======
+full     13.00, 13.05, 13.10, 13.15, 13.20, 13.30    2 to 8  2000
+quick    13.50, 13.60                                1 to 2  200
+=======  ==========================================  ======  ======
+
+The study also counts the block rows in error that leave the window without
+their fail flag. The flag is the one of the window egress, set by a failed
+stage 5 decode of the row or of a row that holds it as a front row, or by a
+non-zero final check of its back components. The study fails when such a
+row is found at an Es/N0 at or above the 1e-4 point of its variant, when
+the fixed-point model needs more than 0.2 dB over the floating-point model,
+or when 1e-4 is not bracketed.
+
+The Es/N0 at a post-FEC BER of 1e-4 of both variants on the window
+schedule, measured by ``make ber-window BER_ARGS="--workers 2"``, is given
+in the following table with the figures of section 7.4 on the idealised
+schedule. The run took 4,962 s with two worker processes on a loaded
+machine.
+
+========  =========  =============  ===========  =======  ==================================
+Variant   Schedule   Es/N0 at 1e-4  Bits         Errors   Command
+========  =========  =============  ===========  =======  ==================================
+float     window     13.132 dB      430,786,560  124,521  ``make ber-window``
+fixed     window     13.121 dB      516,943,872  100,971  ``make ber-window``
+float     idealised  13.043 dB      578,578,176  262,184  ``make ber``
+fixed     idealised  13.030 dB      631,176,192  205,911  ``make ber``
+========  =========  =============  ===========  =======  ==================================
+
+On the window schedule the fixed-point model needs 0.011 dB less Es/N0 than
+the floating-point model, which meets the limit of 0.2 dB more. The window
+schedule costs both variants about 0.09 dB against the idealised schedule.
+
+The points of the run are given in the following table. Flagged rows are
+lane block rows that leave with their fail flag, and missed rows are lane
+block rows in error that leave without it.
+
+========  =======  ===========  ======  =========  ===========  =======  ======
+Variant   Es/N0    Bits         Errors  BER        Rows with    Flagged  Missed
+                                                   errors       rows     rows
+========  =======  ===========  ======  =========  ===========  =======  ======
+float     13.00    43,078,656   77,462  1.798e-03  18,385       24,063   0
+float     13.05    43,078,656   31,998  7.428e-04  11,790       22,516   0
+float     13.10    43,078,656   9,146   2.123e-04  4,746        16,943   0
+float     13.15    43,078,656   2,807   6.516e-05  1,782        10,330   1
+float     13.20    86,157,312   2,074   2.407e-05  1,375        10,733   0
+float     13.30    172,314,624  1,034   6.001e-06  793          6,006    0
+fixed     13.00    43,078,656   63,570  1.476e-03  16,744       23,841   0
+fixed     13.05    43,078,656   23,736  5.510e-04  9,508        21,252   0
+fixed     13.10    43,078,656   7,303   1.695e-04  3,945        14,995   0
+fixed     13.15    64,617,984   3,103   4.802e-05  1,929        11,729   0
+fixed     13.20    150,775,296  2,308   1.531e-05  1,624        13,032   0
+fixed     13.30    172,314,624  951     5.519e-06  694          4,403    0
+========  =======  ===========  ======  =========  ===========  =======  ======
+
+The study fails, because the floating-point model lets one block row in
+error leave without its fail flag at 13.15 dB, above its 1e-4 point. The
+row is block row 732 of lane 1 of lane pair 1 in the trial of seed
+2,315,000. It holds one wrong bit, in row 1 and column 32 of the block, and
+every other row in error from block row 700 to 778 of that lane leaves
+flagged. The final check of the back component that holds the bit passes.
+With a minimum distance of 6, that component must then hold at least five
+more errors, which can only lie in its front rows 711 to 725, and these rows
+leave flagged. The fixed-point model has no such row in this run. The case
+has not been analysed further, and it has not been run on the RTL.
