@@ -21,6 +21,7 @@ from yf_model import stc_dec_rx  # noqa: E402
 
 TARGET_BER = 1e-4
 WORKERS = 2
+MISSED_SHOWN = 10
 
 # =============================================================================
 # Modes
@@ -53,7 +54,7 @@ def measure(pool, variant, esn0_db, mode, workers):
                 for worker in range(workers)]
         for counts in pool.map(job, jobs):
             for key, value in counts.items():
-                total[key] = total.get(key, 0) + value
+                total[key] = total.get(key, type(value)()) + value
         if batch + 1 >= least and total["errors"] >= mode["errors"]:
             break
     return total
@@ -97,10 +98,13 @@ def main():
         f"{stc_dec_rx.WINDOW} blocks")
     log("pre: line bits with the wrong sign; inner: staircase bits after the Chase decoder; "
         "post: information bits after the staircase decoder")
-    log("flagged: components with a fail flag; missed: rows in error without a flag")
+    log("rows: rows in error; flagged and missed: rows with a flag and rows in error without "
+        "one, under the rule of the window (new) and the earlier rule (old); whole: blocks "
+        "flagged whole by the fall-back")
     log("")
     log(f"{'variant':7s} {'Es/N0':>6s} {'pre BER':>9s} {'inner BER':>9s} {'info bits':>11s} "
-        f"{'errors':>8s} {'post BER':>9s} {'flagged':>7s} {'missed':>6s} {'time':>6s}")
+        f"{'errors':>8s} {'post BER':>9s} {'rows':>6s} {'flagged':>8s} {'missed':>6s} "
+        f"{'old flagged':>11s} {'old missed':>10s} {'whole':>5s} {'time':>6s}")
 
     status = 0
     results = {}
@@ -119,8 +123,19 @@ def main():
                 post_text = f"{post:9.2e}" if point["errors"] else f"<{1 / point['bits']:8.1e}"
                 log(f"{variant:7s} {esn0_db:6.2f} {point['pre_errors'] / point['pre_bits']:9.2e} "
                     f"{point['inner_errors'] / point['inner_bits']:9.2e} {point['bits']:11d} "
-                    f"{point['errors']:8d} {post_text:>9s} {point['flagged']:7d} "
-                    f"{point['unflagged_error_rows']:6d} {time.time() - start:5.0f}s")
+                    f"{point['errors']:8d} {post_text:>9s} {point['rows_in_error']:6d} "
+                    f"{point['flagged']:8d} {point['unflagged_error_rows']:6d} "
+                    f"{point['earlier_flagged']:11d} {point['earlier_unflagged_error_rows']:10d} "
+                    f"{point['whole_blocks']:5d} {time.time() - start:5.0f}s")
+
+                # A row in error without a flag below the target BER is data
+                # corruption that the host cannot see, so the run fails.
+                if point["unflagged_error_rows"] and post <= TARGET_BER:
+                    status = 1
+                    log(f"{variant:7s} {esn0_db:6.2f} FAIL: rows in error without a flag "
+                        f"at a post-FEC BER of at most {TARGET_BER:.0e}")
+                for case in point["missed"][:MISSED_SHOWN]:
+                    log(f"{'':15s}missed {case}")
             results[variant] = crossing(points)
 
     log("")

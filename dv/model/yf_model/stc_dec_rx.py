@@ -97,6 +97,9 @@ class Window:
         self.newest = -1
         self.decodes = 0
         self.failures = 0
+        self.fallback = False
+        self.leaving = None
+        self.earlier_flags = None
 
     def decode_pair(self, index):
         previous = self.blocks[index - 1]
@@ -144,17 +147,40 @@ class Window:
         # the whole block is flagged. The final checks are not known when the
         # block starts to leave, so only the rejections decide this.
         column = self.rejected[leaving + 1][ZERO_ROWS:ZERO_ROWS + INFO_COLUMNS]
-        if column.any() and not rows.any():
+        self.fallback = bool(column.any() and not rows.any())
+        if self.fallback:
             flags = np.ones(ROWS, dtype=bool)
+
+        # The earlier rule is kept for the BER study only, never for the tests
+        self.leaving = dict(rows=rows, final=final, columns=np.flatnonzero(column))
+        self.earlier_flags = rows | ~final | column.any()
         return leaving, block, flags
 
 
 # =============================================================================
 # Trial
 # =============================================================================
+def missed_rows(seed, index, error_rows, flags, window, wrong):
+    """Rows in error that the rule leaves unflagged, with what failed."""
+    cases = []
+    state = window.leaving
+    failed_columns = set((state["columns"] + ZERO_ROWS).tolist())
+    for row in np.flatnonzero(error_rows & ~flags):
+        columns = np.flatnonzero(wrong[row]).tolist()
+        cases.append(dict(
+            seed=seed, block=int(index), row=int(row), wrong_columns=columns,
+            failed_column_components=[c + ZERO_ROWS for c in columns
+                                      if c + ZERO_ROWS in failed_columns],
+            failed_rows=int(state["rows"].sum()), failed_final=int((~state["final"]).sum()),
+            failed_columns=len(failed_columns)))
+    return cases
+
+
 def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW):
     """Send `frames` frames and count errors in the information bits of the
-    blocks that leave the window, leaving out the first head_blocks."""
+    blocks that leave the window, leaving out the first head_blocks.
+
+    Rows are counted under the rule of the window and under the earlier rule."""
     rng = np.random.default_rng(seed)
     window = Window()
     encoder = stc.StaircaseEncoder()
@@ -162,7 +188,8 @@ def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW):
     counts = dict(bits=0, errors=0, pre_errors=0, pre_bits=0, inner_errors=0, inner_bits=0, inner_fails=0,
                   inner_words=0,
                   blocks=0, rows_in_error=0, flagged=0, unflagged_error_rows=0,
-                  decodes=0, rejects=0)
+                  earlier_flagged=0, earlier_unflagged_error_rows=0, whole_blocks=0,
+                  decodes=0, rejects=0, missed=[])
 
     for _ in range(frames):
         info = rng.integers(0, 2, (BLOCKS_PER_FRAME, ROWS, INFO_COLUMNS), dtype=np.uint8)
@@ -196,6 +223,10 @@ def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW):
             counts["rows_in_error"] += int(error_rows.sum())
             counts["flagged"] += int(flags.sum())
             counts["unflagged_error_rows"] += int((error_rows & ~flags).sum())
+            counts["earlier_flagged"] += int(window.earlier_flags.sum())
+            counts["earlier_unflagged_error_rows"] += int((error_rows & ~window.earlier_flags).sum())
+            counts["whole_blocks"] += int(window.fallback)
+            counts["missed"] += missed_rows(seed, index, error_rows, flags, window, wrong)
     counts["decodes"] = window.decodes
     counts["rejects"] = window.failures
     return counts
