@@ -210,16 +210,17 @@ def miscorrecting_positions(rng, candidates, tries=2000):
     raise RuntimeError("no miscorrecting four-bit pattern found")
 
 
-def plant_stall(line, frame, block, rng):
-    """A 4 x 4 pattern in block `block` of `frame`: four rows and four information
-    columns, so each of the four row components and of the four column components
-    that cross it holds four errors. Rows and columns are picked so that every
-    one of these components would be miscorrected without the parity rules.
+def plant_stall(line, frame, block, rng, rows=(0, ROWS - 1)):
+    """A 4 x 4 pattern in block `block` of `frame`: four rows from the range `rows`
+    and four information columns, so each of the four row components and of the
+    four column components that cross it holds four errors. Rows and columns are
+    picked so that every one of these components would be miscorrected without
+    the parity rules.
 
     Returns (rows, columns, row miscorrection, column miscorrection)."""
     columns, row_miss = miscorrecting_positions(rng, np.arange(stc.ROWS, stc.ROWS + INFO_COLUMNS))
     columns = columns - stc.ROWS
-    rows, column_miss = miscorrecting_positions(rng, np.arange(ROWS))
+    rows, column_miss = miscorrecting_positions(rng, np.arange(rows[0], rows[1] + 1))
     bits = (block * BLOCK_BITS + rows[:, None] * COLUMNS + columns[None, :]).reshape(-1)
     line.plant(frame, bits, "stall block %d rows %s columns %s" % (block, rows.tolist(),
                                                                     columns.tolist()))
@@ -318,8 +319,9 @@ def decode_lock(words):
     """Inner and window decoding of the codewords of one lock.
 
     Returns a list of (block, decisions, row flags, rows failing the final
-    check), the blocks in order of leaving, the channel LLRs of the staircase
-    bits per block, and the counts of the parity and pad bits per block."""
+    check, whole block flagged by the fall-back), the blocks in order of
+    leaving, the channel LLRs of the staircase bits per block, and the counts
+    of the parity and pad bits per block."""
     decided, _, _ = stc_dec.chase(words, fixed=True)
     frames = -(-len(words) // WORDS)
     padded_llr = np.zeros((frames * WORDS, HAM_N), dtype=np.int64)
@@ -367,8 +369,16 @@ def decode_lock(words):
         final = stc_dec.is_codeword(stc_dec_rx.components(previous, final_block))
         if number == 0:
             flags = np.ones(ROWS, dtype=bool)
-        leaving.append((number, final_block.copy(), flags.copy(), ~final))
+        leaving.append((number, final_block.copy(), flags.copy(), ~final, window.fallback))
     return leaving, llr, extra
+
+
+@dataclass
+class BlockFlags:
+    """Row flags of a block that leaves the window, keyed (lock, block) in
+    model.block_flags, and whether the fall-back flagged it whole."""
+    rows: np.ndarray
+    fallback: bool
 
 
 @dataclass
@@ -394,8 +404,10 @@ def predict(model, ends, locks=None):
     A host beat is complete at the frame beat of the egress read of the tile row
     that holds its last bit, and it carries the cycle of the line beat that
     completes that frame beat. It is optional when the framer may drop that
-    frame beat at the end of the lock. Sets model.handovers to the tile rows."""
+    frame beat at the end of the lock. Sets model.handovers to the tile rows and
+    model.block_flags to the row flags of every block that leaves."""
     locks = range(len(model.locks)) if locks is None else locks
+    model.block_flags = {}
     scrambler = tx.scrambler_sequence(stc.FRAME_INFO_BITS)
     beat_block, first_row, last_row = host_beat_rows()
     expected = []
@@ -419,7 +431,8 @@ def predict(model, ends, locks=None):
             out = beats[beat]
             return numbers[beat], out.cycle, out.optional or beat == last
 
-        for number, block, flags, failing in leaving:
+        for number, block, flags, failing, fallback in leaving:
+            model.block_flags[(lock, number)] = BlockFlags(flags, fallback)
             for t in range(TILE_ROWS):
                 done = completion((number, t))
                 if done is None:

@@ -33,6 +33,17 @@ def pairs_of(text, kinds):
     return tuple(kind(word) for kind, word in zip(kinds, words))
 
 
+def stall_of(text):
+    """FRAME:BLOCK, or FRAME:BLOCK:FIRST-LAST with the range of the planted rows."""
+    words = text.split(":")
+    if len(words) == 2:
+        return int(words[0]), int(words[1]), (0, stc.ROWS - 1)
+    if len(words) == 3 and "-" in words[2]:
+        first, last = (int(word) for word in words[2].split("-"))
+        return int(words[0]), int(words[1]), (first, last)
+    raise argparse.ArgumentTypeError("%s is not FRAME:BLOCK[:FIRST-LAST]" % text)
+
+
 # =============================================================================
 # Stimulus
 # =============================================================================
@@ -42,8 +53,11 @@ def generate(options):
     notes = []
 
     # planted staircase patterns ahead of the inner code
-    for frame, block in options.stall:
-        rows, columns, row_miss, column_miss = stc_rx.plant_stall(line, frame, block, rng)
+    stalls = np.zeros((0, 10), dtype=np.int64)
+    for frame, block, row_range in options.stall:
+        rows, columns, row_miss, column_miss = stc_rx.plant_stall(line, frame, block, rng,
+                                                                  row_range)
+        stalls = np.vstack([stalls, np.concatenate([[frame, block], rows, columns])])
         notes.append("frame %d block %d: 4 x 4 pattern in rows %s and columns %s, a decoder "
                      "without the parity rules would flip component bits %s of each row and %s "
                      "of each column" % (frame, block, rows.tolist(), columns.tolist(),
@@ -103,7 +117,7 @@ def generate(options):
     with open("line_llr.hex", "w") as handle:
         handle.write("\n".join(words) + "\n")
     np.savez_compressed("stc_source.npz", host=line.host, bits=stc_bits, brd_host=brd_host,
-                        brd_bits=brd_bits, start=start)
+                        brd_bits=brd_bits, start=start, stalls=stalls)
     for mode, first in layout:
         print("%s frames from line beat %.2f of the file" % (mode, (first - start) / rx.BEAT_W))
     for note in notes:
@@ -317,6 +331,9 @@ def check(options):
                                                  unflagged_wrong))
     report.check(compared["staircase"] > 0, "no staircase host beat compared")
 
+    if len(source.get("stalls", [])):
+        check_planted(report, model, frames, source["stalls"], pairs, out_user)
+
     if options.mode not in ("backpressure",):
         measure_latency(report, model, stimulus, stimulus_cycles, pairs, out_cycle,
                         options.mode == "full_rate")
@@ -347,6 +364,67 @@ def check(options):
 
     print("%d checks, %d failed" % (report.checks, report.failures))
     return 0 if report.failures == 0 and report.checks > 0 else 1
+
+
+def check_planted(report, model, frames, stalls, pairs, out_user):
+    """Flags of the model around every planted 4 x 4 pattern, and the host beats
+    of those blocks received from the design.
+
+    The block holding the pattern flags exactly its four rows, and the block
+    after it exactly the rows of the four failed column components. Rows 2 to
+    479 of a block are the column components of information columns of the
+    block before, so a pattern on them makes that clean block take the
+    fall-back and flag every row. A pattern on other rows leaves it unflagged."""
+    first_column = stc.ZERO_ROWS
+    last_column = stc.ZERO_ROWS + stc.INFO_COLUMNS - 1
+    received = {}
+    for beat, index in pairs:
+        if beat.mode == "staircase":
+            key = (beat.lock, beat.frame * stc_rx.BLOCKS + beat.position // stc_rx.HOST_PER_BLOCK)
+            seen = received.setdefault(key, [0, 0, 0])
+            seen[0] += 1
+            seen[1] += int(out_user[index])
+            seen[2] += int(beat.flag)
+    modes = getattr(model, "lock_modes", ["staircase"] * len(model.locks))
+    for stall in stalls:
+        frame, block = int(stall[0]), int(stall[1])
+        rows, columns = stall[2:6], stall[6:10]
+        found = False
+        for lock, first in enumerate(frames):
+            if modes[lock] != "staircase" or first is None:
+                continue
+            number = (frame - first) * stc_rx.BLOCKS + block
+            keys = [(lock, number + step) for step in (-1, 0, 1)]
+            if number < 1 or not all(key in model.block_flags for key in keys):
+                continue
+            found = True
+            before, own, after = (model.block_flags[key] for key in keys)
+            where = "lock %d block %d, pattern in rows %s" % (lock, number, rows.tolist())
+            report.check(set(np.flatnonzero(own.rows)) == set(rows.tolist()) and
+                         not own.fallback, "%s: the model flags rows %s of its block%s" % (
+                             where, np.flatnonzero(own.rows).tolist()[:8],
+                             ", by the fall-back" if own.fallback else ""))
+            report.check(set(np.flatnonzero(after.rows)) == set((columns + 2).tolist()) and
+                         not after.fallback, "%s: the model flags rows %s of the next block, "
+                         "the failed column components are %s" % (
+                             where, np.flatnonzero(after.rows).tolist()[:8],
+                             (columns + 2).tolist()))
+            inner = bool(((rows >= first_column) & (rows <= last_column)).any())
+            report.check(before.fallback == inner and bool(before.rows.all()) == inner,
+                         "%s: the block before flags %d rows, fall-back %s, expected %s" % (
+                             where, int(before.rows.sum()), before.fallback,
+                             "the fall-back" if inner else "no whole block"))
+            for key, label in zip(keys, ("before", "pattern", "after")):
+                seen = received.get(key, [0, 0, 0])
+                report.check(seen[0] > 0, "%s: no host beat of the block %s received" % (
+                    where, label))
+                print("%s, block %s: model flags %d rows%s, %d host beats received, %d flagged "
+                      "by the design, %d by the model" % (
+                          where, label, int(model.block_flags[key].rows.sum()),
+                          " by the fall-back" if model.block_flags[key].fallback else "",
+                          *seen))
+        report.check(found, "planted pattern of frame %d block %d lies in no decoded lock" % (
+            frame, block))
 
 
 def check_full_rate(report, stimulus, stimulus_cycles, expected, pairs, snapshots):
@@ -558,8 +636,8 @@ def main():
     gen.add_argument("--metric", default="exact", choices=["exact", "maxlog"])
     gen.add_argument("--burst", type=lambda t: pairs_of(t, (int, int, int)), nargs="*",
                      default=[], metavar="FRAME:BLOCK:LENGTH")
-    gen.add_argument("--stall", type=lambda t: pairs_of(t, (int, int)), nargs="*", default=[],
-                     metavar="FRAME:BLOCK")
+    gen.add_argument("--stall", type=stall_of, nargs="*", default=[],
+                     metavar="FRAME:BLOCK[:FIRST-LAST]")
     gen.add_argument("--zeros", type=int, nargs="*", default=[])
     gen.add_argument("--ties", type=int, nargs="*", default=[])
     gen.add_argument("--faw-miss", type=int, nargs="*", default=[])
