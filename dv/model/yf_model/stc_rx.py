@@ -396,6 +396,8 @@ class Expected:
     end_kind: str
     lost: bool = False
     mode: str = "staircase"
+    row_beat: int = -1
+    egress_beat: int = -1
 
 
 def predict(model, ends, locks=None):
@@ -404,8 +406,10 @@ def predict(model, ends, locks=None):
     A host beat is complete at the frame beat of the egress read of the tile row
     that holds its last bit, and it carries the cycle of the line beat that
     completes that frame beat. It is optional when the framer may drop that
-    frame beat at the end of the lock. Sets model.handovers to the tile rows and
-    model.block_flags to the row flags of every block that leaves."""
+    frame beat at the end of the lock. Its row_beat is the frame beat of the
+    lock that completes the inner codeword holding the last bit of its last
+    block row, and its egress_beat that of the egress read. Sets model.handovers to the tile rows and model.block_flags to
+    the row flags of every block that leaves."""
     locks = range(len(model.locks)) if locks is None else locks
     model.block_flags = {}
     scrambler = tx.scrambler_sequence(stc.FRAME_INFO_BITS)
@@ -423,13 +427,14 @@ def predict(model, ends, locks=None):
         leaving, llr, extra = decode_lock(words)
         egress = egress_beats(len(leaving) + BLOCKS)
         last = len(beats) - 1
+        completed_words = np.cumsum([len(out.lanes) for out in beats])
 
         def completion(key):
             beat = egress[key]
             if beat > last:
                 return None
             out = beats[beat]
-            return numbers[beat], out.cycle, out.optional or beat == last
+            return numbers[beat], out.cycle, out.optional or beat == last, beat
 
         for number, block, flags, failing, fallback in leaving:
             model.block_flags[(lock, number)] = BlockFlags(flags, fallback)
@@ -452,7 +457,11 @@ def predict(model, ends, locks=None):
                 data = info[start:start + BEAT_W] ^ scrambler[position * BLOCK_INFO_BITS + start:][:BEAT_W]
                 flag = int(flags[first_row[place]:last_row[place] + 1].any())
                 end = next(((cycle, kind) for cycle, kind in ends if cycle > done[1]), (None, None))
-                expected.append(Expected(0, lock, frame, place, data, flag, done[1], done[2], *end))
+                row_bit = position * BLOCK_BITS + (last_row[place] + 1) * COLUMNS - 1
+                row_word = frame * WORDS + row_bit // HAM_K
+                row_beat = int(np.searchsorted(completed_words, row_word, side="right"))
+                expected.append(Expected(0, lock, frame, place, data, flag, done[1], done[2], *end,
+                                         row_beat=row_beat, egress_beat=done[3]))
     model.handovers = handovers
     return expected
 

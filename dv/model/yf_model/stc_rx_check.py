@@ -209,6 +209,71 @@ def measure_latency(report, model, stimulus, stimulus_cycles, pairs, out_cycle, 
     return measured
 
 
+def check_gap_latency(report, model, pairs, out_cycle):
+    """Latency of every staircase host beat over the whole run, gaps included.
+
+    A host beat must leave a fixed number of frame beats after the frame beat
+    that completes its last block row, plus a number of cycles that depends
+    only on its position in the frame. The egress read of its tile row is
+    itself a fixed number of frame beats after that completion, so the offset
+    is taken either from the completion or from the egress read, the same for
+    every position. The offset is not known to the model, so every offset up
+    to LATENCY_LIMIT is tried, and the check passes when one of them gives
+    every position of the frame, each measured in two frames or more, the
+    same number of cycles in each frame."""
+    locks = sorted({beat.lock for beat, _ in pairs if beat.mode == "staircase"})
+    lock_cycles = [np.array([out.cycle for out in model.beats if out.lock == n], dtype=np.int64)
+                   for n in locks]
+    first = dict(zip(locks, np.cumsum([0] + [len(c) for c in lock_cycles])))
+    length = dict(zip(locks, [len(c) for c in lock_cycles]))
+    cycles = np.concatenate(lock_cycles) if lock_cycles else np.zeros(0, dtype=np.int64)
+    measured = [(beat.position, first[beat.lock], length[beat.lock], beat.row_beat,
+                 beat.egress_beat, int(out_cycle[index]))
+                for beat, index in pairs if beat.mode == "staircase" and beat.row_beat >= 0]
+    report.check(bool(measured), "no staircase host beat with a completion beat from the model")
+    if not measured:
+        return
+    measured.sort()
+    position, base, limit, row_beat, egress_beat, leave = (np.array(column)
+                                                           for column in zip(*measured))
+    starts = np.flatnonzero(np.diff(np.concatenate([[-1], position])))
+    repeated = np.diff(np.concatenate([starts, [len(position)]])) >= 2
+
+    best = None
+    wanted = stc_rx.FRAME_HOST_BEATS
+    for label, origin in (("the completion of the last block row", row_beat),
+                          ("the egress read", egress_beat)):
+        for offset in range(stc_rx.LATENCY_LIMIT):
+            beat = origin + offset
+            inside = beat < limit
+            reference = cycles[base + np.minimum(beat, limit - 1)]
+            if not inside.any() or (leave[inside] < reference[inside]).any():
+                break
+            delay = np.where(inside, leave - reference, 0)
+            high = np.maximum.reduceat(np.where(inside, delay, -1), starts)
+            low = np.minimum.reduceat(np.where(inside, delay, 1 << 40), starts)
+            counted = np.add.reduceat(inside.astype(np.int64), starts) >= 2
+            if counted.sum() < wanted:
+                continue
+            moving = np.flatnonzero(counted & (high != low))
+            if best is None or len(moving) < len(best[2]):
+                best = (label, offset, moving, counted, low, high)
+    report.check(best is not None, "no frame beat offset measures %d host beat positions in two "
+                 "frames or more" % wanted)
+    if best is None:
+        return
+    label, offset, moving, counted, low, high = best
+    print("latency with gaps: %d host beats at %d positions, %d of them in two frames or more; "
+          "at %d frame beats after %s %d positions vary, and they leave %d to %d cycles after "
+          "that frame beat" % (len(measured), len(starts), int(repeated.sum()), offset, label,
+                               len(moving), int(low[counted].min()), int(high[counted].max())))
+    examples = ", ".join("position %d %d to %d" % (position[starts[n]], low[n], high[n])
+                         for n in moving[:4])
+    report.check(not len(moving), "with line gaps no offset in frame beats gives every host beat "
+                 "position a fixed latency, %d positions vary at the best offset of %d after %s "
+                 "(%s)" % (len(moving), offset, label, examples))
+
+
 # =============================================================================
 # Check
 # =============================================================================
@@ -337,6 +402,8 @@ def check(options):
     if options.mode not in ("backpressure",):
         measure_latency(report, model, stimulus, stimulus_cycles, pairs, out_cycle,
                         options.mode == "full_rate")
+    if options.gap_latency:
+        check_gap_latency(report, model, pairs, out_cycle)
 
     # counters
     snapshots, _ = read_results()
@@ -646,6 +713,8 @@ def main():
     chk = sub.add_parser("check")
     chk.add_argument("--mode", required=True, choices=MODES)
     chk.add_argument("--counters", action="store_true")
+    chk.add_argument("--gap-latency", action="store_true",
+                     help="latency of every host beat position with the line gaps")
     chk.add_argument("--impairment-beat", type=int, nargs="*", default=[])
     chk.add_argument("--first-mode", default="staircase", choices=["staircase", "braided"])
     chk.add_argument("--changes", type=int, default=2, help="mode changes the test makes")
