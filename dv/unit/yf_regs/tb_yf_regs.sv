@@ -7,6 +7,9 @@ module tb_yf_regs;
 
   localparam int unsigned ROW_COUNT_MAX = BRD_LANES * BRD_B * BRD_N;
   localparam int unsigned ROW_SPACING = 4;
+  localparam int unsigned TILE_COUNT_MAX = 2 ** STC_TILE_COUNT_W - 1;
+  localparam int unsigned TILE_FAIL_MAX = 16;
+  localparam int unsigned TILE_CARRY_CYCLES = 20_000;
   localparam int unsigned PART_W = COUNTER_W / 4;
   localparam int unsigned RX_CAUSES = 4;
   localparam logic [INT_CAUSES-1:0] CAUSES_BUILT = 7'b111_1111;
@@ -59,6 +62,10 @@ module tb_yf_regs;
   logic    [ ROW_COUNT_W-1:0] row_ones;
   logic    [ ROW_COUNT_W-1:0] row_zeros;
   logic    [SLOT_COUNT_W-1:0] row_uncorrectable;
+  logic                           tile_valid;
+  logic    [STC_TILE_COUNT_W-1:0] tile_ones;
+  logic    [STC_TILE_COUNT_W-1:0] tile_zeros;
+  logic    [ STC_TILE_FAIL_W-1:0] tile_uncorrectable;
 
   yf_regs u_dut (
       .i_clk               (clk),
@@ -90,6 +97,10 @@ module tb_yf_regs;
       .i_row_ones          (row_ones),
       .i_row_zeros         (row_zeros),
       .i_row_uncorrectable (row_uncorrectable),
+      .i_tile_valid        (tile_valid),
+      .i_tile_ones         (tile_ones),
+      .i_tile_zeros        (tile_zeros),
+      .i_tile_uncorrectable(tile_uncorrectable),
       .o_rx_run            (rx_run)
   );
 
@@ -98,13 +109,21 @@ module tb_yf_regs;
   // ===========================================================================
   // Events are drawn on the falling edge with these odds in percent. Rows
   // come with a gap of ROW_SPACING plus a random extra of up to row_slack.
+  // Tile rows may come in consecutive cycles, with a random gap of up to
+  // tile_slack. They keep ROW_SPACING from row pairs both ways, because the
+  // two decoders never hand over close together.
   int unsigned event_percent      [ COUNTERS];
   int unsigned cause_percent      [RX_CAUSES];
   int unsigned row_percent = 0;
   int unsigned row_slack = 4;
+  int unsigned tile_percent = 0;
+  int unsigned tile_slack = 2;
   int unsigned large_percent = 50;
   bit          rows_full = 1'b0;
+  bit          tiles_full = 1'b0;
   int unsigned row_gap;
+  int unsigned tile_gap;
+  int unsigned after_tile;
 
   function automatic bit draw(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -117,7 +136,15 @@ module tb_yf_regs;
     return ROW_COUNT_W'($urandom_range(ROW_COUNT_MAX));
   endfunction
 
+  function automatic logic [STC_TILE_COUNT_W-1:0] tile_count();
+    if (tiles_full || draw(large_percent)) begin
+      return STC_TILE_COUNT_W'(TILE_COUNT_MAX - $urandom_range(tiles_full ? 0 : 3));
+    end
+    return STC_TILE_COUNT_W'($urandom_range(TILE_COUNT_MAX));
+  endfunction
+
   always @(negedge clk) begin
+    bit row_now;
     tx_underrun       <= draw(event_percent[CNT_TX_UNDERRUNS]);
     frame_event       <= draw(event_percent[CNT_RX_FRAMES]);
     failed_beat_event <= draw(event_percent[CNT_FAILED_BEATS]);
@@ -133,13 +160,33 @@ module tb_yf_regs;
     row_zeros         <= ROW_COUNT_W'($urandom);
     row_uncorrectable <= SLOT_COUNT_W'($urandom);
     row_valid         <= 1'b0;
+    row_now = 1'b0;
     if (row_gap > 0) row_gap <= row_gap - 1;
-    if (rst_n && row_gap <= 1 && (rows_full || draw(row_percent))) begin
+    if (after_tile > 0) after_tile <= after_tile - 1;
+    if (rst_n && row_gap <= 1 && after_tile <= 1 && (rows_full || draw(row_percent))) begin
+      row_now = 1'b1;
       row_valid         <= 1'b1;
       row_ones          <= row_count();
       row_zeros         <= row_count();
       row_uncorrectable <= rows_full ? '1 : SLOT_COUNT_W'($urandom);
       row_gap           <= ROW_SPACING + $urandom_range(row_slack);
+    end
+
+    // tile rows, whose counts also change while their valid is low
+    tile_ones          <= STC_TILE_COUNT_W'($urandom);
+    tile_zeros         <= STC_TILE_COUNT_W'($urandom);
+    tile_uncorrectable <= STC_TILE_FAIL_W'($urandom);
+    tile_valid         <= 1'b0;
+    if (tile_gap > 0) tile_gap <= tile_gap - 1;
+    if (rst_n && !row_now && row_gap <= 1 && tile_gap == 0 &&
+        (tiles_full || draw(tile_percent))) begin
+      tile_valid         <= 1'b1;
+      tile_ones          <= tile_count();
+      tile_zeros         <= tile_count();
+      tile_uncorrectable <= STC_TILE_FAIL_W'(tiles_full ? TILE_FAIL_MAX :
+                                             $urandom_range(TILE_FAIL_MAX));
+      tile_gap           <= tiles_full ? 0 : $urandom_range(tile_slack);
+      after_tile         <= ROW_SPACING;
     end
   end
 
@@ -168,6 +215,12 @@ module tb_yf_regs;
     row_zeros = '0;
     row_uncorrectable = '0;
     row_gap = 0;
+    tile_valid = 1'b0;
+    tile_ones = '0;
+    tile_zeros = '0;
+    tile_uncorrectable = '0;
+    tile_gap = 0;
+    after_tile = 0;
   end
 
   // ===========================================================================
@@ -192,6 +245,12 @@ module tb_yf_regs;
   int unsigned                  cause_cleared      [INT_CAUSES];
   int unsigned                  locked_reads       [         2];
   int unsigned                  irq_levels         [         2];
+  int unsigned                  tiles_counted;
+  int unsigned                  tiles_back_to_back;
+  int unsigned                  snapshot_with_tile;
+  int unsigned                  clear_with_tile;
+  int unsigned                  tile_carries       [         4];
+  bit                           tile_before;
 
   function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
     logic [31:0] mask;
@@ -300,6 +359,7 @@ module tb_yf_regs;
       model_tx_mode = MODE_BRAIDED;
       model_irq     = 1'b0;
       model_ready   = 1'b0;
+      tile_before   = 1'b0;
     end else begin
       // outputs against the model
       check(irq === model_irq, $sformatf("o_irq %b, expected %b", irq, model_irq));
@@ -375,6 +435,16 @@ module tb_yf_regs;
       increment[CNT_CORRECTED_ONES]  = row_valid ? int'(row_ones) : 0;
       increment[CNT_CORRECTED_ZEROS] = row_valid ? int'(row_zeros) : 0;
       increment[CNT_UNCORRECTABLE]   = row_valid ? int'(row_uncorrectable) : 0;
+      if (tile_valid) begin
+        increment[CNT_CORRECTED_ONES]  += int'(tile_ones);
+        increment[CNT_CORRECTED_ZEROS] += int'(tile_zeros);
+        increment[CNT_UNCORRECTABLE]   += int'(tile_uncorrectable);
+        tiles_counted++;
+        if (tile_before) tiles_back_to_back++;
+        if (snapshot) snapshot_with_tile++;
+        if (restart) clear_with_tile++;
+      end
+      tile_before = tile_valid;
       increment[CNT_FAILED_BEATS]    = int'(failed_beat_event);
       increment[CNT_RX_FRAMES]       = int'(frame_event);
       increment[CNT_LOCK_LOSSES]     = int'(lock_loss_event);
@@ -395,6 +465,7 @@ module tb_yf_regs;
           for (int p = 1; p < 4; p++) begin
             if ((model_count[c] >> (PART_W * p)) != (previous >> (PART_W * p))) begin
               part_carries[c][p]++;
+              if (tile_valid && c == int'(CNT_CORRECTED_ONES)) tile_carries[p]++;
             end
           end
         end
@@ -476,7 +547,8 @@ module tb_yf_regs;
   task automatic set_odds(input int unsigned percent);
     foreach (event_percent[i]) event_percent[i] = percent;
     foreach (cause_percent[i]) cause_percent[i] = percent;
-    row_percent = percent;
+    row_percent  = percent;
+    tile_percent = percent;
   endtask
 
   task automatic random_odds();
@@ -485,6 +557,8 @@ module tb_yf_regs;
     foreach (cause_percent[i]) cause_percent[i] = choices[$urandom_range(3)];
     row_percent   = choices[$urandom_range(3)];
     row_slack     = $urandom_range(1) == 0 ? 0 : 6;
+    tile_percent  = choices[$urandom_range(3)];
+    tile_slack    = $urandom_range(1) == 0 ? 0 : 6;
     large_percent = $urandom_range(100);
   endtask
 
@@ -520,15 +594,32 @@ module tb_yf_regs;
   task automatic carry_run(input int unsigned cycles);
     int unsigned stop;
     set_odds(100);
-    rows_full = 1'b1;
-    row_slack = 0;
-    stop      = cycle + cycles;
+    tile_percent = 0;
+    rows_full    = 1'b1;
+    row_slack    = 0;
+    stop         = cycle + cycles;
     while (cycle < stop) begin
       wait_cycles(32);
       if ($urandom_range(3) == 0) apb_write(REG_INT_STATUS, '1);
       read_counters();
     end
     rows_full = 1'b0;
+  endtask
+
+  // Full tile rows in every cycle carry into the second and third parts
+  // within a few hundred cycles.
+  task automatic tile_carry_run(input int unsigned cycles);
+    int unsigned stop;
+    set_odds(100);
+    row_percent = 0;
+    tiles_full  = 1'b1;
+    stop        = cycle + cycles;
+    while (cycle < stop) begin
+      wait_cycles($urandom_range(40));
+      if ($urandom_range(3) == 0) apb_write(REG_CNT_CTRL, SNAPSHOT_CLEAR);
+      read_counters();
+    end
+    tiles_full = 1'b0;
   endtask
 
   initial begin
@@ -546,7 +637,7 @@ module tb_yf_regs;
     void'($value$plusargs("accesses=%d", accesses));
     void'($value$plusargs("top_part=%d", top_part));
     void'($value$plusargs("high_word=%d", high_word));
-    watchdog_cycles = carry_cycles + 100 * accesses + 50_000;
+    watchdog_cycles = carry_cycles + TILE_CARRY_CYCLES + 100 * accesses + 50_000;
     set_odds(0);
 
     wait_cycles(3);
@@ -567,6 +658,10 @@ module tb_yf_regs;
     // carries with back-to-back snapshots, then a clear in mid count
     carry_run(carry_cycles);
     apb_write(REG_CNT_CTRL, SNAPSHOT_CLEAR);
+    random_traffic(accesses / 4);
+
+    // staircase tile rows back to back
+    tile_carry_run(TILE_CARRY_CYCLES);
     random_traffic(accesses / 4);
 
     // a reset in the middle of traffic
@@ -605,6 +700,12 @@ module tb_yf_regs;
                cause_cleared[c]);
       if (w1c_with_event[c] == 0 || cause_cleared[c] == 0) covered = 1'b0;
     end
+    $display("tile rows: %0d counted, %0d back to back, %0d with a snapshot, %0d with a clear, carries %0d %0d %0d",
+             tiles_counted, tiles_back_to_back, snapshot_with_tile, clear_with_tile,
+             tile_carries[1], tile_carries[2], tile_carries[3]);
+    if (tiles_counted == 0 || tiles_back_to_back == 0 || snapshot_with_tile == 0 ||
+        clear_with_tile == 0 || tile_carries[1] == 0 || tile_carries[2] == 0)
+      covered = 1'b0;
     $display("STATUS read with RX_LOCKED 0 and 1: %0d %0d, o_irq low and high: %0d %0d",
              locked_reads[0], locked_reads[1], irq_levels[0], irq_levels[1]);
     if (locked_reads[0] == 0 || locked_reads[1] == 0 || irq_levels[0] == 0 || irq_levels[1] == 0)
