@@ -224,7 +224,8 @@ def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW):
             counts["flagged"] += int(flags.sum())
             counts["unflagged_error_rows"] += int((error_rows & ~flags).sum())
             counts["earlier_flagged"] += int(window.earlier_flags.sum())
-            counts["earlier_unflagged_error_rows"] += int((error_rows & ~window.earlier_flags).sum())
+            earlier_missed = error_rows & ~window.earlier_flags
+            counts["earlier_unflagged_error_rows"] += int(earlier_missed.sum())
             counts["whole_blocks"] += int(window.fallback)
             counts["missed"] += missed_rows(seed, index, error_rows, flags, window, wrong)
     counts["decodes"] = window.decodes

@@ -408,8 +408,9 @@ def predict(model, ends, locks=None):
     completes that frame beat. It is optional when the framer may drop that
     frame beat at the end of the lock. Its row_beat is the frame beat of the
     lock that completes the inner codeword holding the last bit of its last
-    block row, and its egress_beat that of the egress read. Sets model.handovers to the tile rows and model.block_flags to
-    the row flags of every block that leaves."""
+    block row, and its egress_beat that of the egress read. Sets
+    model.handovers to the tile rows and model.block_flags to the row flags of
+    every block that leaves."""
     locks = range(len(model.locks)) if locks is None else locks
     model.block_flags = {}
     scrambler = tx.scrambler_sequence(stc.FRAME_INFO_BITS)
