@@ -291,45 +291,91 @@ because every decode sees the corrections of all decodes before it. A
 decode that would correct a bit of the two zero rows or of ``B(-1)`` is
 rejected and changes nothing, because those bits are known to be zero.
 
-A row is flagged when its component's last decode failed, or when the
-component is no codeword as its block leaves. Every row of a block is
-flagged when a column component holding information bits of the block
-failed its last decode. Errors are counted in the information bits of
-the blocks that leave the window, and the first six blocks of every run are
-left out because they start from the zero block.
+The rows are flagged by the rule of interface section 9.5. A row is flagged
+when its component's last decode failed, or when the component is no
+codeword as its block leaves. Every row of a block is flagged when a column
+component holding information bits of the block failed its last decode and
+no row component of the block did (the fall-back). The same decisions are
+also counted under the earlier rule, which flagged every row of a block
+whenever such a column component failed, whatever its row components.
+Errors are counted in the information bits of the blocks that leave the
+window, and the first six blocks of every run are left out because they
+start from the zero block. A row is in error when one of its information
+bits is wrong, and unflagged when it is in error and carries no flag. A
+point whose post-FEC BER is at or below 1e-4 and that leaves a row in error
+unflagged under the present rule fails the run.
 
-The results of the full run are given in the following table. The pre-FEC
-BER counts line bits of the wrong sign, and the inner BER staircase bits in
-error after the Chase decoder. Unflagged rows are rows with an error whose
-component carries no fail flag.
+The post-FEC BER of the full run is given in the following table. The
+pre-FEC BER counts line bits of the wrong sign, and the inner BER staircase
+bits in error after the Chase decoder. All columns except the
+floating-point post-FEC BER belong to the fixed-point inner decoder. The
+floating-point variant decodes the same frames from the unquantised LLRs.
 
-=======  ========  ========  ===========  =======  ============  ============  =========
-Es/N0    Pre-FEC   Inner     Information  Errors   Post-FEC BER  Post-FEC BER  Unflagged
-(dB)     BER       BER       bits                  (fixed)       (float)       rows
-=======  ========  ========  ===========  =======  ============  ============  =========
-13.60    1.21e-2   5.22e-3   83,210,240   313,767  3.77e-3       3.74e-3       2008
-13.70    1.14e-2   4.42e-3   83,210,240   193,922  2.33e-3       2.31e-3       1003
-13.75    1.11e-2   4.07e-3   83,210,240   132,835  1.60e-3       1.55e-3       505
-13.80    1.07e-2   3.73e-3   83,210,240   64,929   7.80e-4       7.47e-4       147
-13.85    1.04e-2   3.41e-3   83,210,240   10,532   1.27e-4       1.16e-4       1
-13.90    1.00e-2   3.12e-3   166,420,480  2,283    1.37e-5       1.34e-5       0
-13.95    9.70e-3   2.85e-3   332,840,960  693      2.08e-6       1.76e-6       0
-14.00    9.40e-3   2.60e-3   332,840,960  241      7.24e-7       4.75e-7       0
-14.10    8.78e-3   2.14e-3   332,840,960  24       7.21e-8       1.05e-7       0
-=======  ========  ========  ===========  =======  ============  ============  =========
+=======  ========  ========  ===========  =======  ============  ============
+Es/N0    Pre-FEC   Inner     Information  Errors   Post-FEC BER  Post-FEC BER
+(dB)     BER       BER       bits                  (fixed)       (float)
+=======  ========  ========  ===========  =======  ============  ============
+13.60    1.22e-2   5.07e-3   83,210,240   292,340  3.51e-3       3.48e-3
+13.70    1.15e-2   4.28e-3   83,210,240   170,869  2.05e-3       2.05e-3
+13.75    1.11e-2   3.95e-3   83,210,240   111,762  1.34e-3       1.29e-3
+13.80    1.08e-2   3.61e-3   83,210,240   42,022   5.05e-4       4.72e-4
+13.85    1.04e-2   3.30e-3   83,210,240   5,084    6.11e-5       5.60e-5
+13.90    1.01e-2   3.03e-3   291,235,840  2,238    7.68e-6       7.25e-6
+13.95    9.77e-3   2.75e-3   332,840,960  505      1.52e-6       1.17e-6
+14.00    9.46e-3   2.51e-3   332,840,960  140      4.21e-7       3.58e-7
+14.10    8.84e-3   2.06e-3   332,840,960  19       5.71e-8       2.70e-8
+=======  ========  ========  ===========  =======  ============  ============
 
-All columns except the floating-point post-FEC BER belong to the
-fixed-point inner decoder. The floating-point variant decodes the same
-frames from the unquantised LLRs. The post-FEC BER reaches 1e-4 at
-13.86 dB with the fixed-point and at 13.85 dB with the floating-point inner
-decoder. Below 13.9 dB a few rows in error carry no fail flag, because the
-errors and corrections of a component can add up to another codeword.
+The post-FEC BER reaches 1e-4 at 13.84 dB with both the fixed-point and the
+floating-point inner decoder (13.838 and 13.836 dB by log-linear
+interpolation).
+
+The rows of the same run are given in the following table, for the
+fixed-point variant under both rules and for the floating-point variant
+under the present rule. Each point holds one row per 478 information bits.
+The whole blocks are the blocks that the present rule flags by the
+fall-back.
+
+=======  =========  =========  =========  =========  =========  ======  ==========
+Es/N0    Rows in    Flagged    Unflagged  Flagged    Unflagged  Whole   Unflagged
+(dB)     error      (present)  (present)  (earlier)  (earlier)  blocks  (float,
+                                                                        present)
+=======  =========  =========  =========  =========  =========  ======  ==========
+13.60    78,880     97,233     1,868      174,080    0          0       1,729
+13.70    55,119     66,614     799        174,080    0          0       780
+13.75    40,872     48,505     395        174,080    0          0       343
+13.80    19,257     22,890     63         174,080    0          0       66
+13.85    3,274      7,695      1          168,982    0          6       1
+13.90    1,933      99,285     0          437,264    0          187     0
+13.95    491        116,625    0          201,211    0          226     0
+14.00    139        51,930     0          64,686     0          101     0
+14.10    19         5,657      0          5,657      0          11      0
+=======  =========  =========  =========  =========  =========  ======  ==========
+
+The earlier rule left no row in error unflagged in either variant. The
+present rule flags far fewer rows at and below 13.85 dB. Above it most of
+its flagged rows come from the fall-back, which is taken whenever column
+components of a block fail while none of its row components does (95,744
+of the 99,285 flagged rows at 13.9 dB).
+
+The present rule leaves a row in error unflagged at 13.85 dB in both
+variants, where the post-FEC BER is below 1e-4, so ``make ber-stc`` fails.
+In the fixed-point run it is row 7 of block 31 of the job with seed
+3,385,003, with information bits 255, 275 and 327 wrong. In the
+floating-point run it is row 292 of block 17 of the job with seed
+3,385,000, with information bits 295, 311, 335 and 371 wrong. In both the
+row component was decoded into another codeword, so its last decode passed
+and its final decisions pass the checks of section 5.1. Column components
+holding its wrong bits failed their last decode, but other row components
+of the block failed too (36 and 15 of them), so the fall-back was not taken.
+The earlier rule flags both blocks whole. Below 13.85 dB such rows are
+common under the present rule, because errors and corrections of a
+component can add up to another codeword.
+
 ``BER_ARGS=--quick`` measures four points from 13.7 to 14.0 dB on 18 million
-information bits each in about one minute, and the full run takes about
-an hour on two cores.
-
-The table was measured before the whole-block flag and the rejection of
-corrections of known zeros were added, and the full run has not been
-repeated since. The fixed-point quick run gives the same post-FEC BER with
-and without the rejection, except one bit error fewer at 13.7 dB (36,870),
-and its flagged rows are given in the staircase window specification, section 9.
+information bits each. The full run took 75 minutes on two cores of a
+shared machine under heavy load.
+``make ber-stc BER_ARGS="--quick --workers 1 --points 13.8 13.85 13.9 13.95
+14.0"`` measures 9.1 million information bits at each point, and it finds
+the floating-point row of block 17 above at 13.85 dB, where its post-FEC
+BER is 4.9e-5.
