@@ -210,16 +210,17 @@ def miscorrecting_positions(rng, candidates, tries=2000):
     raise RuntimeError("no miscorrecting four-bit pattern found")
 
 
-def plant_stall(line, frame, block, rng):
-    """A 4 x 4 pattern in block `block` of `frame`: four rows and four information
-    columns, so each of the four row components and of the four column components
-    that cross it holds four errors. Rows and columns are picked so that every
-    one of these components would be miscorrected without the parity rules.
+def plant_stall(line, frame, block, rng, rows=(0, ROWS - 1)):
+    """A 4 x 4 pattern in block `block` of `frame`: four rows from the range `rows`
+    and four information columns, so each of the four row components and of the
+    four column components that cross it holds four errors. Rows and columns are
+    picked so that every one of these components would be miscorrected without
+    the parity rules.
 
     Returns (rows, columns, row miscorrection, column miscorrection)."""
     columns, row_miss = miscorrecting_positions(rng, np.arange(stc.ROWS, stc.ROWS + INFO_COLUMNS))
     columns = columns - stc.ROWS
-    rows, column_miss = miscorrecting_positions(rng, np.arange(ROWS))
+    rows, column_miss = miscorrecting_positions(rng, np.arange(rows[0], rows[1] + 1))
     bits = (block * BLOCK_BITS + rows[:, None] * COLUMNS + columns[None, :]).reshape(-1)
     line.plant(frame, bits, "stall block %d rows %s columns %s" % (block, rows.tolist(),
                                                                     columns.tolist()))
@@ -318,8 +319,9 @@ def decode_lock(words):
     """Inner and window decoding of the codewords of one lock.
 
     Returns a list of (block, decisions, row flags, rows failing the final
-    check), the blocks in order of leaving, the channel LLRs of the staircase
-    bits per block, and the counts of the parity and pad bits per block."""
+    check, whole block flagged by the fall-back), the blocks in order of
+    leaving, the channel LLRs of the staircase bits per block, and the counts
+    of the parity and pad bits per block."""
     decided, _, _ = stc_dec.chase(words, fixed=True)
     frames = -(-len(words) // WORDS)
     padded_llr = np.zeros((frames * WORDS, HAM_N), dtype=np.int64)
@@ -367,8 +369,16 @@ def decode_lock(words):
         final = stc_dec.is_codeword(stc_dec_rx.components(previous, final_block))
         if number == 0:
             flags = np.ones(ROWS, dtype=bool)
-        leaving.append((number, final_block.copy(), flags.copy(), ~final))
+        leaving.append((number, final_block.copy(), flags.copy(), ~final, window.fallback))
     return leaving, llr, extra
+
+
+@dataclass
+class BlockFlags:
+    """Row flags of a block that leaves the window, keyed (lock, block) in
+    model.block_flags, and whether the fall-back flagged it whole."""
+    rows: np.ndarray
+    fallback: bool
 
 
 @dataclass
@@ -386,6 +396,8 @@ class Expected:
     end_kind: str
     lost: bool = False
     mode: str = "staircase"
+    row_beat: int = -1
+    egress_beat: int = -1
 
 
 def predict(model, ends, locks=None):
@@ -394,8 +406,13 @@ def predict(model, ends, locks=None):
     A host beat is complete at the frame beat of the egress read of the tile row
     that holds its last bit, and it carries the cycle of the line beat that
     completes that frame beat. It is optional when the framer may drop that
-    frame beat at the end of the lock. Sets model.handovers to the tile rows."""
+    frame beat at the end of the lock. Its row_beat is the frame beat of the
+    lock that completes the inner codeword holding the last bit of its last
+    block row, and its egress_beat that of the egress read. Sets
+    model.handovers to the tile rows and model.block_flags to the row flags of
+    every block that leaves."""
     locks = range(len(model.locks)) if locks is None else locks
+    model.block_flags = {}
     scrambler = tx.scrambler_sequence(stc.FRAME_INFO_BITS)
     beat_block, first_row, last_row = host_beat_rows()
     expected = []
@@ -411,15 +428,17 @@ def predict(model, ends, locks=None):
         leaving, llr, extra = decode_lock(words)
         egress = egress_beats(len(leaving) + BLOCKS)
         last = len(beats) - 1
+        completed_words = np.cumsum([len(out.lanes) for out in beats])
 
         def completion(key):
             beat = egress[key]
             if beat > last:
                 return None
             out = beats[beat]
-            return numbers[beat], out.cycle, out.optional or beat == last
+            return numbers[beat], out.cycle, out.optional or beat == last, beat
 
-        for number, block, flags, failing in leaving:
+        for number, block, flags, failing, fallback in leaving:
+            model.block_flags[(lock, number)] = BlockFlags(flags, fallback)
             for t in range(TILE_ROWS):
                 done = completion((number, t))
                 if done is None:
@@ -439,7 +458,11 @@ def predict(model, ends, locks=None):
                 data = info[start:start + BEAT_W] ^ scrambler[position * BLOCK_INFO_BITS + start:][:BEAT_W]
                 flag = int(flags[first_row[place]:last_row[place] + 1].any())
                 end = next(((cycle, kind) for cycle, kind in ends if cycle > done[1]), (None, None))
-                expected.append(Expected(0, lock, frame, place, data, flag, done[1], done[2], *end))
+                row_bit = position * BLOCK_BITS + (last_row[place] + 1) * COLUMNS - 1
+                row_word = frame * WORDS + row_bit // HAM_K
+                row_beat = int(np.searchsorted(completed_words, row_word, side="right"))
+                expected.append(Expected(0, lock, frame, place, data, flag, done[1], done[2], *end,
+                                         row_beat=row_beat, egress_beat=done[3]))
     model.handovers = handovers
     return expected
 
