@@ -249,6 +249,23 @@ module yf_stc_win_decode
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // spare columns 510 and 511 of the last tile column
+  logic [STW_TILES-1:0][STC_TILE-1:0][STC_TILE-STW_HOLD_COLUMNS-1:0] spare_write;
+
+  always_comb begin
+    for (int unsigned t = 0; t < STW_TILES; t++) begin
+      for (int unsigned i = 0; i < STC_TILE; i++) begin
+        for (int unsigned k = STW_HOLD_COLUMNS; k < STC_TILE; k++) begin
+          spare_write[t][i][k-STW_HOLD_COLUMNS] = column_write_r[t][STC_TILE*i+k];
+        end
+      end
+    end
+  end
+
+  a_spare_columns_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) column_last |=> spare_write == '0)
+  else $error("yf_stc_win_decode: spare columns of the last tile column written non-zero");
+
   a_decoders_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       out_valid == '0 || out_valid == '1)
