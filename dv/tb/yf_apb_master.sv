@@ -5,7 +5,9 @@
 module yf_apb_master
   import yf_pkg::*;
   import yf_tb_pkg::*;
-(
+#(
+    parameter int unsigned INSTANCE = 4
+) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  longint                  i_cycle,
@@ -26,6 +28,7 @@ module yf_apb_master
   bit     armed;
   logic   rst_n_q;
   bit     busy;
+  int unsigned random_state = bfm_seed(INSTANCE);
 
   initial begin
     access_cycle = -1;
@@ -70,9 +73,9 @@ module yf_apb_master
     o_penable = 1'b0;
     o_pwrite  = write;
     o_paddr   = addr;
-    o_pwdata  = write ? wdata : $urandom();
+    o_pwdata  = write ? wdata : bfm_random(random_state);
     o_pstrb   = write ? strb : 4'h0;
-    o_pprot   = 3'($urandom());
+    o_pprot   = 3'(bfm_random(random_state));
     @(posedge i_clk);
 
     @(negedge i_clk);

@@ -5,7 +5,9 @@
 module yf_axis_sink
   import yf_pkg::*;
   import yf_tb_pkg::*;
-(
+#(
+    parameter int unsigned INSTANCE = 2
+) (
     input  logic   i_clk,
     input  logic   i_rst_n,
     input  longint i_cycle,
@@ -27,6 +29,7 @@ module yf_axis_sink
 
   int          file;
   bit          armed;
+  int unsigned random_state = bfm_seed(INSTANCE);
 
   initial begin
     string path;
@@ -43,7 +46,7 @@ module yf_axis_sink
   end
 
   // Ready changes on the falling edge, so the DUT samples it without a race.
-  always @(negedge i_clk) o_tready <= ($urandom() % 100) < ready_percent;
+  always @(negedge i_clk) o_tready <= (bfm_random(random_state) % 100) < ready_percent;
 
   // ===========================================================================
   // Capture

@@ -5,7 +5,9 @@
 module yf_axis_source
   import yf_pkg::*;
   import yf_tb_pkg::*;
-(
+#(
+    parameter int unsigned INSTANCE = 1
+) (
     input  logic   i_clk,
     input  logic   i_rst_n,
     input  longint i_cycle,
@@ -39,6 +41,7 @@ module yf_axis_source
   int unsigned gap_run;
   int unsigned gap_budget;
   bit          armed;
+  int unsigned random_state = bfm_seed(INSTANCE);
 
   // Valid is dropped while the reset is low, as the protocol asks of a master.
   assign o_tvalid = holding & i_rst_n;
@@ -70,13 +73,13 @@ module yf_axis_source
 
   function automatic beat_t random_beat();
     beat_t beat;
-    for (int word = 0; word < BEAT_W / 32; word++) beat[32*word+:32] = $urandom();
+    for (int word = 0; word < BEAT_W / 32; word++) beat[32*word+:32] = bfm_random(random_state);
     return beat;
   endfunction
 
   function automatic bit take_gap();
     if (gap_when_full && gap_budget == 0) return 1'b0;
-    if (gap_run < gap_max && ($urandom() % 100) < gap_percent) begin
+    if (gap_run < gap_max && (bfm_random(random_state) % 100) < gap_percent) begin
       gap_run++;
       if (gap_when_full) gap_budget--;
       return 1'b1;

@@ -5,7 +5,9 @@
 module yf_line_rx_driver
   import yf_pkg::*;
   import yf_tb_pkg::*;
-(
+#(
+    parameter int unsigned INSTANCE = 3
+) (
     input  logic      i_clk,
     input  logic      i_rst_n,
     input  longint    i_cycle,
@@ -44,6 +46,7 @@ module yf_line_rx_driver
   llr_beat_t   previous;
   int unsigned gap_run;
   int unsigned idle_left;
+  int unsigned random_state = bfm_seed(INSTANCE);
 
   initial begin
     enable = 1'b0;
@@ -86,12 +89,12 @@ module yf_line_rx_driver
 
   function automatic llr_beat_t random_llrs();
     llr_beat_t value;
-    for (int word = 0; word < $bits(llr_beat_t) / 32; word++) value[32*word+:32] = $urandom();
+    for (int word = 0; word < $bits(llr_beat_t) / 32; word++) value[32*word+:32] = bfm_random(random_state);
     return value;
   endfunction
 
   function automatic bit take_gap();
-    if (gap_run < gap_max && ($urandom() % 100) < gap_percent) begin
+    if (gap_run < gap_max && (bfm_random(random_state) % 100) < gap_percent) begin
       gap_run++;
       return 1'b1;
     end

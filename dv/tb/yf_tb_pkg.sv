@@ -1,5 +1,5 @@
 // =============================================================================
-// yf_tb_pkg.sv : check bookkeeping shared by the testbench
+// yf_tb_pkg.sv : check bookkeeping and BFM random numbers
 // =============================================================================
 
 package yf_tb_pkg;
@@ -18,6 +18,32 @@ package yf_tb_pkg;
   function automatic void check_equal(input string what, input logic [31:0] seen,
                                       input logic [31:0] expected);
     check(seen === expected, $sformatf("%s: read 0x%0h, expected 0x%0h", what, seen, expected));
+  endfunction
+
+  // ===========================================================================
+  // BFM random numbers
+  // ===========================================================================
+  // Every bus-functional model draws from its own xorshift32 state instead of
+  // $urandom, because Verilator serves every process from one generator and
+  // its order changes with the build. A pattern drawn in one simulator then
+  // replays in the other. +BFM_SEED replaces the test seed (+SEED) here.
+  function automatic int unsigned bfm_seed(input int unsigned instance_number);
+    int unsigned seed;
+    int unsigned state;
+    seed = 1;
+    if (!$value$plusargs("BFM_SEED=%d", seed)) void'($value$plusargs("SEED=%d", seed));
+    state = seed * 32'h9E37_79B9 ^ instance_number * 32'h85EB_CA6B;
+    state ^= state >> 16;
+    state *= 32'h7FEB_352D;
+    state ^= state >> 15;
+    return state == 0 ? 32'h6D2B_79F5 : state;
+  endfunction
+
+  function automatic int unsigned bfm_random(inout int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
   endfunction
 
 endpackage
