@@ -4,6 +4,8 @@
 # =============================================================================
 
 import argparse
+import collections
+import csv
 import hashlib
 import json
 import os
@@ -38,6 +40,8 @@ VERILATOR_RANDOM_RUN = ["+verilator+rand+reset+2"]
 HISTORY = "durations.json"
 MEMORY_MARGIN = 1.15
 MEMORY_UNKNOWN_MB = 2500
+BUILD_UNKNOWN_MB = 3500
+COVER_LINE = re.compile(r"^COVER (\w+) (\S+) (\d+)\s*$")
 
 
 class ListError(Exception):
@@ -206,6 +210,19 @@ def run_step(command, run_dir, log_name, env, timeout, pids, key):
     return status, log_path, usage.ru_maxrss // 1024, usage.ru_utime + usage.ru_stime
 
 
+def build_stamp(command, sources, flags):
+    """Digest of a Verilator build: its command and the text of every file it reads."""
+    digest = hashlib.sha1(repr((command, sources)).encode())
+    folders = [Path(word[len("+incdir+"):]) for word in sources if word.startswith("+incdir+")]
+    files = [Path(word) for word in sources if not word.startswith("+")]
+    files += [Path(word) for word in shlex.split(flags) if Path(word).is_file()]
+    files += sorted(path for folder in folders for path in folder.glob("*") if path.is_file())
+    for path in files:
+        digest.update(str(path).encode())
+        digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
 def judge_log(log_path):
     """Returns the reason of a failure, or "", and whether a pass line was seen."""
     passed = False
@@ -226,25 +243,61 @@ class Runner:
         self.root = root
         self.build_root = (options.build_dir or root / "build" / "test").resolve()
         self.verilator = options.sim == "verilator"
+        # testbenches whose tests run in Verilator, apart from the kept ones
+        self.verilator_tops = set(getattr(options, "verilator_top", None) or [])
+        self.kept = set(getattr(options, "keep_in_simulator", None) or [])
+        self.coverage_dir = getattr(options, "coverage_dir", None)
         self.builds = {}
         self.lock = threading.Lock()
         self.pids = {}
         self.peaks = {}
-        names = ["YF_VERILATOR_FLAGS"] if self.verilator else [
-            "YF_SIM_BUILD", "YF_SIM_RUN", "YF_SIM_RANDOM_INIT"]
+        names = []
+        if self.verilator or self.verilator_tops:
+            names += ["YF_VERILATOR_FLAGS"]
+        if not self.verilator:
+            names += ["YF_SIM_BUILD", "YF_SIM_RUN", "YF_SIM_RANDOM_INIT"]
         missing = [name for name in names if name not in os.environ]
         if missing:
             raise ListError("simulator not configured, " + ", ".join(missing)
                             + " unset (run through make, which includes tools/flow.mk)")
         self.templates = {name: os.environ[name] for name in names}
-        tool = "verilator" if self.verilator else shlex.split(os.environ["YF_SIM_RUN"])[0]
-        if not shutil.which(tool):
-            raise ListError(f"simulator {tool} not found")
+        tools = (["verilator"] if "YF_VERILATOR_FLAGS" in names else []) + (
+            [] if self.verilator else [shlex.split(os.environ["YF_SIM_RUN"])[0]])
+        for tool in tools:
+            if not shutil.which(tool):
+                raise ListError(f"simulator {tool} not found")
+
+    def uses_verilator(self, test):
+        """Whether a test runs in Verilator. A random-init test never moves."""
+        if self.verilator:
+            return True
+        return (test["top"] in self.verilator_tops and test["name"] not in self.kept
+                and not test["random_init"])
+
+    def build_key(self, test, sources):
+        random_init = self.options.random_init or test["random_init"]
+        flags = " ".join([self.templates["YF_VERILATOR_FLAGS"],
+                          os.environ.get(f"YF_VERILATOR_FLAGS_{test['top']}", "")])
+        flags = flags.format(root=self.root)
+        key = hashlib.sha1(repr((sources, test["top"], random_init, flags)).encode()).hexdigest()[:12]
+        return key, flags
+
+    def build_state(self, test):
+        """The key of the build of a Verilator test, and "new", "running" or "done"."""
+        try:
+            key, _ = self.build_key(test, expand_sources(test, self.root))
+        except ListError:
+            return None, "done"
+        with self.lock:
+            entry = self.builds.get(key)
+        if entry is None:
+            return key, "new"
+        return key, "done" if entry["done"].is_set() else "running"
 
     def verilator_build(self, test, sources, env):
         """Builds each set of sources and top once, for all tests and seeds that share it."""
         random_init = self.options.random_init or test["random_init"]
-        key = hashlib.sha1(repr((sources, test["top"], random_init)).encode()).hexdigest()[:12]
+        key, flags = self.build_key(test, sources)
         with self.lock:
             owner = key not in self.builds
             if owner:
@@ -256,21 +309,30 @@ class Runner:
         build_dir = self.build_root / f"verilator_{test['top']}_{key}"
         build_dir.mkdir(parents=True, exist_ok=True)
         (build_dir / "files.f").write_text("".join(word + "\n" for word in sources))
-        flags = " ".join([self.templates["YF_VERILATOR_FLAGS"],
-                          os.environ.get(f"YF_VERILATOR_FLAGS_{test['top']}", "")])
-        flags = flags.format(root=self.root)
         command = VERILATOR_BUILD.format(
-            top=test["top"], jobs=os.environ.get("YF_VERILATOR_JOBS", self.options.jobs),
+            top=test["top"], jobs=os.environ.get("YF_VERILATOR_JOBS", getattr(self.options, "jobs", 1)),
             flags=flags + (VERILATOR_RANDOM_BUILD if random_init else ""))
         started = time.monotonic()
         entry["result"] = ("no build", build_dir / "build.log", None, 0, 0.0)
+        stamp = build_stamp(command, sources, flags)
+        binary = build_dir / "obj" / "simv"
+        if binary.is_file() and (build_dir / "build.stamp").is_file() and \
+                (build_dir / "build.stamp").read_text() == stamp:
+            print(f"{'BUILD':<11}{build_dir.name:<40}kept, sources and options unchanged",
+                  flush=True)
+            entry["result"] = ("ok", build_dir / "build.log", binary, 0, 0.0)
+            entry["done"].set()
+            return entry["result"]
+        (build_dir / "build.stamp").unlink(missing_ok=True)
         try:
             status, log, peak_mb, cpu = run_step(command, build_dir, "build.log", env,
                                                  self.options.timeout, self.pids, key)
             peak_mb = max(peak_mb, self.peaks.get(key, 0))
             print(f"{'BUILD':<11}{build_dir.name:<40}{time.monotonic() - started:6.1f} s "
                   f"{cpu:7.1f} cpu s {peak_mb / 1024:5.1f} GB  {status}", flush=True)
-            entry["result"] = (status, log, build_dir / "obj" / "simv", peak_mb, cpu)
+            entry["result"] = (status, log, binary, peak_mb, cpu)
+            if status == "ok":
+                (build_dir / "build.stamp").write_text(stamp)
         finally:
             entry["done"].set()
         return entry["result"]
@@ -306,8 +368,10 @@ class Runner:
         random_init = self.options.random_init or test["random_init"]
         if random_init and not test["dut"]:
             return finish("fail", "list", "--random-init needs the DUT module after the top")
+        # the bus-functional models seed their own generators from +SEED
+        plusargs = test["plusargs"] + [f"+SEED={seed}"]
         fields = {"files": "files.f", "top": test["top"], "seed": seed, "dut": test["dut"],
-                  "plusargs": shlex.join(test["plusargs"])}
+                  "plusargs": shlex.join(plusargs)}
 
         # pre-command
         if test["pre"]:
@@ -316,12 +380,19 @@ class Runner:
                 return finish("timeout" if status == "timeout" else "fail", "pre", status, log)
 
         # build and simulation
-        if self.verilator:
+        verilator = self.uses_verilator(test)
+        result["sim"] = "verilator" if verilator else "default"
+        coverage = None
+        if verilator:
             status, log, binary, peak_mb, cpu = self.verilator_build(test, sources, env)
             result["peak_mb"] = max(result["peak_mb"], peak_mb)
             if status != "ok":
                 return finish("timeout" if status == "timeout" else "build", "build", status, log)
-            command = shlex.join([str(binary), f"+verilator+seed+{seed}"] + test["plusargs"]
+            if self.coverage_dir:
+                coverage = self.coverage_dir / f"{name}.dat"
+                coverage.unlink(missing_ok=True)
+                plusargs = plusargs + [f"+verilator+coverage+file+{coverage}"]
+            command = shlex.join([str(binary), f"+verilator+seed+{seed}"] + plusargs
                                  + (VERILATOR_RANDOM_RUN if random_init else []))
         else:
             command = self.templates["YF_SIM_RUN"].format(**fields)
@@ -333,7 +404,7 @@ class Runner:
         verdict, passed = judge_log(log)
 
         # compile-only pass, to tell a build error from a failure
-        if (status != "ok" or verdict) and not passed and not self.verilator:
+        if (status != "ok" or verdict) and not passed and not verilator:
             build_status, build_log = step(self.templates["YF_SIM_BUILD"].format(**fields),
                                            "build.log")
             if build_status != "ok":
@@ -342,6 +413,8 @@ class Runner:
         if status != "ok" or verdict:
             return finish("fail", "sim", ", ".join(filter(None, [
                 "" if status == "ok" else status, verdict])), log)
+        if coverage and not coverage.is_file():
+            return finish("fail", "sim", f"no coverage data {coverage.name}", log)
 
         # post-command
         if test["post"]:
@@ -408,6 +481,18 @@ def run_all(runner, jobs, options, report):
                       "reason": repr(error), "log": "", "seconds": 0.0}
         done.put((key, result))
 
+    # A Verilator build runs as a job of its own, and its tests start only
+    # once it is done, so that no waiting test holds a job.
+    def build(test, key):
+        try:
+            runner.verilator_build(test, expand_sources(test, runner.root), dict(os.environ))
+        except Exception as error:
+            print(f"run_tests: build {key} stopped: {error!r}", flush=True)
+        done.put((key, None))
+
+    def build_first(job):
+        return 0 if runner.uses_verilator(job[0]) and runner.build_state(job[0])[1] == "new" else 1
+
     while pending or running:
         # memory held by the running runs, and what they may still grow into
         for key, pid in list(runner.pids.items()):
@@ -420,10 +505,24 @@ def run_all(runner, jobs, options, report):
             growth += max(0, reserved - current)
         free = available_mb() - growth - options.memory_headroom_gb * 1024
         blocked = None
-        for job in list(pending):
+        for job in sorted(pending, key=build_first):
             if len(running) >= options.jobs:
                 break
             test, seed = job
+            build_key, state = runner.build_state(test) if runner.uses_verilator(test) else (
+                None, "done")
+            if state == "running" or build_key in running:
+                continue
+            if state == "new":
+                need = known_mb.get(f"build {test['top']}", 0) * MEMORY_MARGIN or BUILD_UNKNOWN_MB
+                if running and (held + need > options.memory_gb * 1024 or free < need):
+                    blocked = need if blocked is None else min(blocked, need)
+                    continue
+                held += need
+                free -= need
+                running[build_key] = (test, need)
+                threading.Thread(target=build, args=(test, build_key), daemon=True).start()
+                continue
             need = known_mb.get(test["name"], 0) * MEMORY_MARGIN or MEMORY_UNKNOWN_MB
 
             # a later run may pass a larger one only when it needs less memory
@@ -443,6 +542,9 @@ def run_all(runner, jobs, options, report):
         except queue.Empty:
             continue
         test, _ = running.pop(key)
+        if result is None:
+            known_mb[f"build {test['top']}"] = runner.peaks.pop(key, 0)
+            continue
         result["peak_mb"] = max(result["peak_mb"], runner.peaks.pop(key, 0))
         known_mb[test["name"]] = max(known_mb.get(test["name"], 0), result["peak_mb"])
         results.append(result)
@@ -470,6 +572,45 @@ def report_line(result, root):
     return f"{tag:<11}{result['run']:<40}{usage}  {phase}{result['reason']}{log}{note}"
 
 
+def read_test_column(path):
+    try:
+        lines = [line for line in path.read_text().splitlines() if not line.startswith("#")]
+    except OSError as error:
+        raise ListError(f"cannot read {path}: {error}")
+    rows = list(csv.DictReader(lines))
+    if not rows or "test" not in rows[0]:
+        raise ListError(f"{path}: no column test")
+    return sorted({row["test"] for row in rows if row["test"]})
+
+
+def report_cover_points(results, folder):
+    """Adds up the COVER lines of the simulation logs over instances and runs."""
+    hits = collections.defaultdict(int)
+    runs = collections.defaultdict(set)
+    for result in results:
+        log = Path(result["dir"]) / "sim.log" if result["dir"] else None
+        if not log or not log.is_file():
+            continue
+        for line in log.read_text(errors="replace").splitlines():
+            match = COVER_LINE.match(line)
+            if match:
+                hits[match[1], match[2]] += int(match[3])
+                if int(match[3]):
+                    runs[match[1], match[2]].add(result["run"])
+    if not hits:
+        return
+    lines = [f"{'Cover point':<16}{'Bin':<28}{'Hits':>12}  Runs"]
+    for (point, name), count in sorted(hits.items()):
+        lines.append(f"{point:<16}{name:<28}{count:>12}  {len(runs[point, name])}")
+    missed = [f"{point}.{name}" for (point, name), count in sorted(hits.items()) if count == 0]
+    lines.append(f"cover points: {len(hits) - len(missed)} of {len(hits)} bins hit")
+    if missed:
+        lines.append("bins not hit: " + " ".join(missed))
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "cover_points.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+
+
 def main():
     parser = argparse.ArgumentParser(description="Runs the tests of dv/tests/*.list.")
     parser.add_argument("--only", action="append", default=[],
@@ -491,15 +632,30 @@ def main():
                         help="memory that the running simulations may hold together")
     parser.add_argument("--memory-headroom-gb", type=float, default=0.0,
                         help="memory left free for other jobs of the machine to grow into")
+    parser.add_argument("--verilator-top", action="append", default=[],
+                        help="run the tests of this testbench in Verilator (repeatable)")
+    parser.add_argument("--keep-in-simulator", action="append", default=[],
+                        help="test that stays in the default simulator (repeatable)")
+    parser.add_argument("--keep-tests-of", action="append", default=[], type=Path,
+                        help="CSV file whose column test names tests that stay (repeatable)")
+    parser.add_argument("--coverage-dir", type=Path,
+                        help="folder of the coverage data of the Verilator runs")
     options = parser.parse_args()
     root = Path(__file__).resolve().parent.parent
     try:
+        for path in options.keep_tests_of:
+            options.keep_in_simulator += read_test_column(path)
+        if options.coverage_dir:
+            options.coverage_dir = options.coverage_dir.resolve()
+            options.coverage_dir.mkdir(parents=True, exist_ok=True)
+            for old in options.coverage_dir.glob("*.dat"):
+                old.unlink()
         tests = [test for test in read_lists(root) if options.regress or not test["regress"]
                  if not options.only or any(word in test["name"] for word in options.only)]
-        for test in tests:
-            if test["known"].startswith("verilator:") and options.sim != "verilator":
-                test["known"] = ""
         runner = Runner(options, root)
+        for test in tests:
+            if test["known"].startswith("verilator:") and not runner.uses_verilator(test):
+                test["known"] = ""
     except ListError as error:
         print(f"run_tests: {error}")
         print("0 passed, 1 failed")
@@ -515,6 +671,10 @@ def main():
     results = run_all(runner, jobs, options,
                       lambda result: print(report_line(result, root), flush=True))
     write_history(runner.build_root, results)
+    report_cover_points(results, options.coverage_dir or runner.build_root)
+    moved = sum(result.get("sim") == "verilator" for result in results)
+    if runner.verilator_tops:
+        print(f"{moved} run(s) in Verilator, {len(results) - moved} in the default simulator")
     passed = sum(result["outcome"] == "pass" for result in results)
     known = sum(result["outcome"] != "pass" and bool(result["known"]) for result in results)
     failed = len(results) - passed - known
