@@ -5,4 +5,5 @@ yf_axis_source.sv
 yf_line_monitor.sv
 yf_line_rx_driver.sv
 yf_axis_sink.sv
+yf_cover.sv
 tb_top.sv
