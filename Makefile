@@ -48,23 +48,25 @@ export YF_VERILATOR_FLAGS_tb_top        := $(VERILATOR_HIER)
 export YF_VERILATOR_FLAGS_tb_yf_brd_dec := $(VERILATOR_HIER)
 export YF_VERILATOR_JOBS                := $(VERILATOR_JOBS)
 
-.PHONY: check lint test regress elab mutants formal schedule ber ber-window synth clean
+.PHONY: check lint test regress coverage elab mutants formal schedule ber ber-window synth clean
 
 # =============================================================================
 # Full check
 # =============================================================================
 # Lint, elaboration, proofs and the schedule check run beside the tests, and
-# the mutants follow the tests because both use every core. Each target
-# writes its own log under build/check/, which is printed whole once all
-# have ended, so that their output never interleaves. The mutants are not
-# run when the tests fail, and that counts as a failure of the mutants. They
-# take the first seeds as passed on the unchanged copy, because make test has
-# just passed them, unless ONLY selected some tests.
+# the mutants follow the tests because both use every core. The tests are
+# those of make test, run by make coverage, which moves most top-level tests
+# into the Verilator coverage build. Each target writes its own log under
+# build/check/, which is printed whole once all have ended, so that their
+# output never interleaves. The mutants are not run when the tests fail, and
+# that counts as a failure of the mutants. They take the first seeds as
+# passed on the unchanged copy, because make coverage has just passed them in
+# the simulator, unless ONLY selected some tests.
 # The tests leave 6 GB free while they start runs, because Verilator lint
 # grows to about 5 GB beside them.
 CHECK_BESIDE      := lint elab formal schedule
-CHECK_CHAIN       := test mutants
-CHECK_ORDER       := lint test elab mutants formal schedule
+CHECK_CHAIN       := coverage mutants
+CHECK_ORDER       := lint coverage elab mutants formal schedule
 CHECK_DIR         := $(BUILD)/check
 CHECK_TEST_ARGS   ?= --memory-headroom-gb 6
 CHECK_MUTANT_ARGS ?= $(if $(ONLY),,--tested)
@@ -90,7 +92,7 @@ check:
 	started=$$SECONDS; \
 	for target in $(CHECK_BESIDE); do run_target $$target & done; \
 	for target in $(CHECK_CHAIN); do \
-	  if [[ -f $(CHECK_DIR)/test.status && $$(cut -d' ' -f1 $(CHECK_DIR)/test.status) != PASS ]]; then \
+	  if [[ -f $(CHECK_DIR)/coverage.status && $$(cut -d' ' -f1 $(CHECK_DIR)/coverage.status) != PASS ]]; then \
 	    echo "not run because make test failed" > $(CHECK_DIR)/$$target.log; \
 	    echo "FAIL 0" > $(CHECK_DIR)/$$target.status; \
 	    echo "check: $$target FAIL, not run because make test failed"; \
@@ -156,6 +158,51 @@ test:
 
 regress:
 	$(RUN_TESTS) --regress $(TEST_ARGS)
+
+# =============================================================================
+# Coverage
+# =============================================================================
+# Runs the first seeds of make test. The tests of tb_top run in one Verilator
+# build with line coverage and the cover points of dv/tb/yf_cover.sv, and
+# the others in the simulator. Tests stay in the simulator that need four
+# states (FOUR_STATE_TESTS) or a random start (random-init), and so do the
+# tests named by the mutant rows, because make mutants takes their first
+# seeds as passed there (dv/tests/README.rst section 7). The coverage of the
+# Verilator runs is merged, and yf_top must reach COVERAGE_MIN percent of its
+# lines and of its branches. A missing or unread figure fails.
+COVERAGE_DIR     := $(BUILD)/coverage
+COVERAGE_MIN     := 90
+COVERAGE_SCOPE   := tb_top.u_dut
+COVERAGE_FLAGS   := --coverage-line --coverage-user
+FOUR_STATE_TESTS := reset_rst_n stc_reset_rst_n stc_rx_clean
+COVERAGE_ARGS     = --verilator-top tb_top $(addprefix --keep-in-simulator ,$(FOUR_STATE_TESTS)) \
+  --keep-tests-of dv/mutants/mutants.csv --coverage-dir $(COVERAGE_DIR)/runs
+
+coverage: export YF_VERILATOR_FLAGS := $(YF_VERILATOR_FLAGS) $(COVERAGE_FLAGS)
+coverage:
+	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+	$(RUN_TESTS) --first-seed $(COVERAGE_ARGS) $(TEST_ARGS)
+	@shopt -s nullglob; runs=($(COVERAGE_DIR)/runs/*.dat); \
+	(( $${#runs[@]} )) || { echo "coverage: FAILED, no coverage data"; exit 1; }; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${runs[@]}"; \
+	verilator_coverage --report summary,hier $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/report.txt; \
+	echo "coverage: $${#runs[@]} runs merged into $(COVERAGE_DIR)/merged.dat"
+	@awk -v scope=$(COVERAGE_SCOPE) -v min=$(COVERAGE_MIN) ' \
+	  /^Hierarchy Coverage Summary/ { hier = 1; next } \
+	  /^[^ ]/ { hier = 0 } \
+	  hier && /^  [^ ]/ { here = ($$1 == scope) } \
+	  hier && here && ($$1 == "line" || $$1 == "branch") && $$NF ~ /^\([0-9]+\/[0-9]+\)$$/ { \
+	    split($$NF, count, /[()\/]/); hit[$$1] = count[2]; all[$$1] = count[3] } \
+	  END { failed = 0; \
+	    split("line branch", kinds, " "); \
+	    for (i = 1; i <= 2; i++) { kind = kinds[i]; \
+	      if (!(kind in all) || all[kind] == 0) { \
+	        printf "coverage: FAILED, no %s figure of %s\n", kind, scope; failed = 1; continue } \
+	      share = 100 * hit[kind] / all[kind]; \
+	      printf "coverage: %s %-6s %5.1f %% (%d/%d), at least %d %%\n", scope, kind, share, \
+	        hit[kind], all[kind], min; \
+	      if (share < min) failed = 1 } \
+	    if (failed) print "coverage: FAILED"; exit failed }' $(COVERAGE_DIR)/report.txt
 
 # =============================================================================
 # Mutants
