@@ -345,14 +345,38 @@ def match_with_drops(report, expected, out_user, out_data):
     return pairs, drops
 
 
-def check_beat(report, beat, index, out_cycle, out_data, out_user):
-    """Data and tuser of one host beat against the decoder model."""
+def after_optional_skips(expected, out_data):
+    """Received beats that follow only optional beats left out.
+
+    An optional beat left out either never completed or completed and was
+    dropped at a full output FIFO, which flags the next beat that enters it
+    (interface section 9.6), so such a beat may be flagged whatever its rows.
+    """
+    found = set()
+    next_beat = 0
+    for index in range(len(out_data)):
+        start = next_beat
+        while next_beat < len(expected) and not np.array_equal(out_data[index],
+                                                              expected[next_beat].data):
+            next_beat += 1
+        if next_beat >= len(expected):
+            break
+        skipped = expected[start:next_beat]
+        if skipped and all(beat.optional for beat in skipped):
+            found.add(index)
+        next_beat += 1
+    return found
+
+
+def check_beat(report, beat, index, out_cycle, out_data, out_user, drop_flag=False):
+    """Data and tuser of one host beat against the decoder model. With
+    drop_flag the beat may also be flagged as the first after a drop."""
     where = "lock %d frame %d host beat %d (cycle %d)" % (
         beat.lock, beat.frame, beat.position, out_cycle[index])
     differ = int((out_data[index] != beat.data).sum())
     report.check(differ == 0, "%s: %d bits differ from the decoder model" % (where, differ))
-    report.check(out_user[index] == beat.flag, "%s: tuser %d, model %d" % (
-        where, out_user[index], beat.flag))
+    report.check(out_user[index] == beat.flag or (drop_flag and out_user[index] == 1),
+                 "%s: tuser %d, model %d" % (where, out_user[index], beat.flag))
     return where
 
 
@@ -392,6 +416,9 @@ def check(options):
         len(expected), sum(beat.optional for beat in expected),
         sum(beat.flag for beat in expected)))
 
+    after_optional = set()
+    if options.mode in ("counters", "backpressure"):
+        after_optional = after_optional_skips(expected, out_data)
     if options.mode == "counters":
         pairs, _ = match_with_drops(report, expected, out_user, out_data)
         rx_counters.check(report, model, expected, out_cycle, out_user, out_data)
@@ -417,7 +444,8 @@ def check(options):
     clean = options.mode not in ("awgn", "latency", "counters")
     unflagged_wrong = 0
     for beat, index in pairs:
-        where = check_beat(report, beat, index, out_cycle, out_data, out_user)
+        where = check_beat(report, beat, index, out_cycle, out_data, out_user,
+                           index in after_optional)
         frame = frames[beat.lock]
         sent = None if frame is None else (frame + beat.frame) * tx.FRAME_HOST_BEATS + beat.position
         if sent is not None and sent < len(host_beats) and not out_user[index]:
