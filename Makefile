@@ -48,25 +48,26 @@ export YF_VERILATOR_FLAGS_tb_top        := $(VERILATOR_HIER)
 export YF_VERILATOR_FLAGS_tb_yf_brd_dec := $(VERILATOR_HIER)
 export YF_VERILATOR_JOBS                := $(VERILATOR_JOBS)
 
-.PHONY: check lint test regress coverage elab mutants formal schedule ber ber-window synth clean
+.PHONY: check lint test regress coverage test-sim elab mutants formal schedule ber ber-window synth clean
 
 # =============================================================================
 # Full check
 # =============================================================================
 # Lint, elaboration, proofs and the schedule check run beside the tests, and
-# the mutants follow the tests because both use every core. The tests are
-# those of make test, run by make coverage, which moves most top-level tests
-# into the Verilator coverage build. Each target writes its own log under
+# the mutants follow the tests because both use every core. The first seeds
+# of make test are split between make coverage, which runs most top-level
+# tests in the Verilator coverage build beside the others, and make test-sim,
+# which runs the rest in the simulator. Each target writes its own log under
 # build/check/, which is printed whole once all have ended, so that their
-# output never interleaves. The mutants are not run when the tests fail, and
-# that counts as a failure of the mutants. They take the first seeds as
-# passed on the unchanged copy, because make coverage has just passed them in
-# the simulator, unless ONLY selected some tests.
+# output never interleaves. The mutants are not run when make test-sim
+# fails, and that counts as a failure of the mutants. They take the first
+# seeds as passed on the unchanged copy, because make test-sim has just
+# passed every test that a mutant row names, unless ONLY selected some tests.
 # The tests leave 6 GB free while they start runs, because Verilator lint
 # grows to about 5 GB beside them.
-CHECK_BESIDE      := lint elab formal schedule
-CHECK_CHAIN       := coverage mutants
-CHECK_ORDER       := lint coverage elab mutants formal schedule
+CHECK_BESIDE      := lint elab formal schedule coverage
+CHECK_CHAIN       := test-sim mutants
+CHECK_ORDER       := lint test-sim coverage elab mutants formal schedule
 CHECK_DIR         := $(BUILD)/check
 CHECK_TEST_ARGS   ?= --memory-headroom-gb 6
 CHECK_MUTANT_ARGS ?= $(if $(ONLY),,--tested)
@@ -92,10 +93,10 @@ check:
 	started=$$SECONDS; \
 	for target in $(CHECK_BESIDE); do run_target $$target & done; \
 	for target in $(CHECK_CHAIN); do \
-	  if [[ -f $(CHECK_DIR)/coverage.status && $$(cut -d' ' -f1 $(CHECK_DIR)/coverage.status) != PASS ]]; then \
-	    echo "not run because make test failed" > $(CHECK_DIR)/$$target.log; \
+	  if [[ -f $(CHECK_DIR)/test-sim.status && $$(cut -d' ' -f1 $(CHECK_DIR)/test-sim.status) != PASS ]]; then \
+	    echo "not run because make test-sim failed" > $(CHECK_DIR)/$$target.log; \
 	    echo "FAIL 0" > $(CHECK_DIR)/$$target.status; \
-	    echo "check: $$target FAIL, not run because make test failed"; \
+	    echo "check: $$target FAIL, not run because make test-sim failed"; \
 	  else \
 	    run_target $$target; \
 	  fi; \
@@ -162,26 +163,31 @@ regress:
 # =============================================================================
 # Coverage
 # =============================================================================
-# Runs the first seeds of make test. The tests of tb_top run in one Verilator
+# make coverage runs the first seeds of the tests of tb_top in one Verilator
 # build with line coverage and the cover points of dv/tb/yf_cover.sv, and
-# the others in the simulator. Tests stay in the simulator that need four
-# states (FOUR_STATE_TESTS) or a random start (random-init), and so do the
-# tests named by the mutant rows, because make mutants takes their first
-# seeds as passed there (dv/tests/README.rst section 7). The coverage of the
-# Verilator runs is merged, and yf_top must reach COVERAGE_MIN percent of its
-# lines and of its branches. A missing or unread figure fails.
+# make test-sim runs the first seeds of every other test in the simulator.
+# Tests of tb_top stay in the simulator that need four states
+# (FOUR_STATE_TESTS) or a random start (random-init), and so do the tests
+# named by the mutant rows, because make mutants takes their first seeds as
+# passed there (dv/tests/README.rst section 4). The coverage of the Verilator
+# runs is merged, and yf_top must reach COVERAGE_MIN percent of its lines and
+# of its branches. A missing or unread figure fails.
 COVERAGE_DIR     := $(BUILD)/coverage
 COVERAGE_MIN     := 90
 COVERAGE_SCOPE   := tb_top.u_dut
 COVERAGE_FLAGS   := --coverage-line --coverage-user
 FOUR_STATE_TESTS := reset_rst_n stc_reset_rst_n stc_rx_clean
 COVERAGE_ARGS     = --verilator-top tb_top $(addprefix --keep-in-simulator ,$(FOUR_STATE_TESTS)) \
-  --keep-tests-of dv/mutants/mutants.csv --coverage-dir $(COVERAGE_DIR)/runs
+  --keep-tests-of dv/mutants/mutants.csv
+
+test-sim:
+	$(RUN_TESTS) --first-seed --part simulator $(COVERAGE_ARGS) $(TEST_ARGS)
 
 coverage: export YF_VERILATOR_FLAGS := $(YF_VERILATOR_FLAGS) $(COVERAGE_FLAGS)
 coverage:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
-	$(RUN_TESTS) --first-seed $(COVERAGE_ARGS) $(TEST_ARGS)
+	$(RUN_TESTS) --first-seed --part verilator $(COVERAGE_ARGS) --coverage-dir $(COVERAGE_DIR)/runs \
+	  $(TEST_ARGS)
 	@shopt -s nullglob; runs=($(COVERAGE_DIR)/runs/*.dat); \
 	(( $${#runs[@]} )) || { echo "coverage: FAILED, no coverage data"; exit 1; }; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${runs[@]}"; \

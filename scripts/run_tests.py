@@ -632,12 +632,18 @@ def main():
                         help="memory that the running simulations may hold together")
     parser.add_argument("--memory-headroom-gb", type=float, default=0.0,
                         help="memory left free for other jobs of the machine to grow into")
+    parser.add_argument("--testbench", action="append", default=[],
+                        help="run only the tests of this testbench (repeatable)")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="leave out the test of this exact name (repeatable)")
     parser.add_argument("--verilator-top", action="append", default=[],
                         help="run the tests of this testbench in Verilator (repeatable)")
     parser.add_argument("--keep-in-simulator", action="append", default=[],
                         help="test that stays in the default simulator (repeatable)")
     parser.add_argument("--keep-tests-of", action="append", default=[], type=Path,
                         help="CSV file whose column test names tests that stay (repeatable)")
+    parser.add_argument("--part", choices=["verilator", "simulator"],
+                        help="run only the tests that run in Verilator, or only the others")
     parser.add_argument("--coverage-dir", type=Path,
                         help="folder of the coverage data of the Verilator runs")
     options = parser.parse_args()
@@ -651,8 +657,13 @@ def main():
             for old in options.coverage_dir.glob("*.dat"):
                 old.unlink()
         tests = [test for test in read_lists(root) if options.regress or not test["regress"]
-                 if not options.only or any(word in test["name"] for word in options.only)]
+                 if not options.only or any(word in test["name"] for word in options.only)
+                 if not options.testbench or test["top"] in options.testbench
+                 if test["name"] not in options.skip]
         runner = Runner(options, root)
+        if options.part:
+            tests = [test for test in tests
+                     if runner.uses_verilator(test) == (options.part == "verilator")]
         for test in tests:
             if test["known"].startswith("verilator:") and not runner.uses_verilator(test):
                 test["known"] = ""
