@@ -46,7 +46,12 @@ module yf_axis_sink
   end
 
   // Ready changes on the falling edge, so the DUT samples it without a race.
-  always @(negedge i_clk) o_tready <= (bfm_random(random_state) % 100) < ready_percent;
+  // Nothing is drawn before the first rising edge, because a four-state
+  // simulator sees the clock start from X as a falling edge and Verilator
+  // does not, which would shift the pattern by one cycle.
+  always @(negedge i_clk) begin
+    if (armed) o_tready <= (bfm_random(random_state) % 100) < ready_percent;
+  end
 
   // ===========================================================================
   // Capture

@@ -47,6 +47,7 @@ module yf_line_rx_driver
   int unsigned gap_run;
   int unsigned idle_left;
   int unsigned random_state = bfm_seed(INSTANCE);
+  bit          armed;
 
   initial begin
     enable = 1'b0;
@@ -112,11 +113,14 @@ module yf_line_rx_driver
   // Replay
   // ===========================================================================
   // Inputs change on the falling edge, so the DUT samples them without a race.
+  // Nothing is drawn before the first rising edge (see yf_axis_sink).
+  always @(posedge i_clk) armed <= 1'b1;
+
   always @(negedge i_clk) begin
     llr_beat_t next;
     int        items;
     o_valid <= 1'b0;
-    o_llr   <= random_llrs();
+    o_llr   <= armed ? random_llrs() : '0;
     if (enable && source != 0 && !done && i_rst_n) begin
       if (outage_kind == OUTAGE_VALID && beats_read == outage_beat && outage_length > 0 &&
           idle_left == 0 && beats_driven == beats_read) begin
