@@ -186,8 +186,10 @@ test-sim:
 coverage: export YF_VERILATOR_FLAGS := $(YF_VERILATOR_FLAGS) $(COVERAGE_FLAGS)
 coverage:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+	@mkdir -p $(COVERAGE_DIR); tests=PASS; \
 	$(RUN_TESTS) --first-seed --part verilator $(COVERAGE_ARGS) --coverage-dir $(COVERAGE_DIR)/runs \
-	  $(TEST_ARGS)
+	  $(TEST_ARGS) || tests=FAIL; \
+	echo "$$tests" > $(COVERAGE_DIR)/tests.status
 	@shopt -s nullglob; runs=($(COVERAGE_DIR)/runs/*.dat); \
 	(( $${#runs[@]} )) || { echo "coverage: FAILED, no coverage data"; exit 1; }; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat "$${runs[@]}"; \
@@ -209,6 +211,7 @@ coverage:
 	        hit[kind], all[kind], min; \
 	      if (share < min) failed = 1 } \
 	    if (failed) print "coverage: FAILED"; exit failed }' $(COVERAGE_DIR)/report.txt
+	@[[ $$(cat $(COVERAGE_DIR)/tests.status) == PASS ]] || { echo "coverage: FAILED, a test failed"; exit 1; }
 
 # =============================================================================
 # Mutants

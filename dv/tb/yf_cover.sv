@@ -7,6 +7,9 @@
 // are kept beside them because get_coverage() returns 0 in one of the two
 // simulators.
 
+// Testbench code, left out of the line and branch coverage of the design
+// verilator coverage_off
+
 // =============================================================================
 // Top level
 // =============================================================================
