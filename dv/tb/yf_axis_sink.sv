@@ -5,7 +5,9 @@
 module yf_axis_sink
   import yf_pkg::*;
   import yf_tb_pkg::*;
-(
+#(
+    parameter int unsigned INSTANCE = 2
+) (
     input  logic   i_clk,
     input  logic   i_rst_n,
     input  longint i_cycle,
@@ -27,6 +29,7 @@ module yf_axis_sink
 
   int          file;
   bit          armed;
+  int unsigned random_state = bfm_seed(INSTANCE);
 
   initial begin
     string path;
@@ -43,7 +46,12 @@ module yf_axis_sink
   end
 
   // Ready changes on the falling edge, so the DUT samples it without a race.
-  always @(negedge i_clk) o_tready <= ($urandom() % 100) < ready_percent;
+  // Nothing is drawn before the first rising edge, because a four-state
+  // simulator sees the clock start from X as a falling edge and Verilator
+  // does not, which would shift the pattern by one cycle.
+  always @(negedge i_clk) begin
+    if (armed) o_tready <= (bfm_random(random_state) % 100) < ready_percent;
+  end
 
   // ===========================================================================
   // Capture
