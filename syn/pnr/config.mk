@@ -1,0 +1,62 @@
+# =============================================================================
+# config.mk : layout settings of one unit on ASAP7
+# =============================================================================
+
+# =============================================================================
+# Design
+# =============================================================================
+# The unit and its synthesized netlist come from the make call, so that one
+# file serves every unit.
+ifeq ($(strip $(DESIGN_NAME)),)
+  $(error DESIGN_NAME is not set)
+endif
+ifeq ($(strip $(SYNTH_NETLIST_FILES)),)
+  $(error SYNTH_NETLIST_FILES is not set)
+endif
+
+PNR_SETTINGS := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM        = asap7
+export DESIGN_NAME
+export SYNTH_NETLIST_FILES
+export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
+export SDC_FILE        = $(PNR_SETTINGS)yf_pnr.sdc
+
+# The SDC leaves the reset untimed until its net is buffered. The clock tree
+# stage times it again before its own repair.
+export PRE_CTS_TCL     = $(PNR_SETTINGS)reset_timing.tcl
+
+# Worst slack of each sign-off corner and the unrouted nets, for the report
+export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS)signoff.tcl
+
+# =============================================================================
+# RAM macros
+# =============================================================================
+PNR_MACROS = \
+  fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+  fakeram_32x46 fakeram_64x20 fakeram_64x22 fakeram_256x64 fakeram_256x128 fakeram_512x8 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# =============================================================================
+# Corners
+# =============================================================================
+# Setup is signed off at the slow corner and hold at the fast one. The macros
+# have one Liberty file for both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+export CORE_UTILIZATION  ?= 50
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60

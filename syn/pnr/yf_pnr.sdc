@@ -1,0 +1,50 @@
+# =============================================================================
+# yf_pnr.sdc : clock and port constraints of one unit in layout
+# =============================================================================
+
+# =============================================================================
+# Clock
+# =============================================================================
+# The period is in picoseconds, the time unit of the ASAP7 libraries.
+set clock_period 1739
+
+create_clock -name core_clk -period $clock_period [get_ports i_clk]
+
+# =============================================================================
+# Port budgets
+# =============================================================================
+# Stream ports leave 40 percent of the period to the logic outside the unit,
+# and the APB ports of yf_regs 25 percent. Minimum delays are 0, so hold is
+# checked against an outside register on the same edge.
+set stream_delay [expr {0.40 * $clock_period}]
+set apb_delay    [expr {0.25 * $clock_period}]
+
+set unit_inputs  [all_inputs -no_clocks]
+set unit_outputs [all_outputs]
+set apb_inputs   [get_ports -quiet {i_apb_*}]
+set apb_outputs  [get_ports -quiet {o_apb_*}]
+
+# =============================================================================
+# Input and output delays
+# =============================================================================
+# The APB delays replace the stream delays on their ports.
+set_input_delay  -clock core_clk -max $stream_delay $unit_inputs
+set_input_delay  -clock core_clk -min 0.0           $unit_inputs
+set_output_delay -clock core_clk -max $stream_delay $unit_outputs
+set_output_delay -clock core_clk -min 0.0           $unit_outputs
+
+if {[llength $apb_inputs] > 0} {
+  set_input_delay  -clock core_clk -max $apb_delay $apb_inputs
+  set_input_delay  -clock core_clk -min 0.0        $apb_inputs
+  set_output_delay -clock core_clk -max $apb_delay $apb_outputs
+  set_output_delay -clock core_clk -min 0.0        $apb_outputs
+}
+
+# =============================================================================
+# Reset
+# =============================================================================
+# The synchronous reset reaches every register through one unbuffered net of
+# the netlist. Its paths are false until placement has buffered that net, so
+# that they do not steer placement, and reset_timing.tcl lifts the exception
+# at the clock tree stage, after which they are repaired and signed off.
+set_false_path -from [get_ports -quiet i_rst_n]
