@@ -1,0 +1,124 @@
+# =============================================================================
+# pnr.mk : unit layout with laypnr and equivalence with eqcheck
+# =============================================================================
+
+# =============================================================================
+# Units and settings
+# =============================================================================
+# The units that no other change is waiting on come first. A unit may be a
+# module with parameters, given as -G words in PNR_PARAMETERS_<unit>.
+PNR_UNITS ?= \
+  yf_siso yf_bch_hd_word yf_rxfrm yf_txfrm yf_ingress yf_regs \
+  yf_egress yf_ham_sd yf_bch_hd_stc yf_brd_enc yf_stc_enc
+
+PNR_TOOL     := laypnr
+PNR_EQ_TOOL  := eqcheck
+PNR_BUILD    ?= build/pnr
+PNR_FILES    ?= rtl/yf_top.f
+PNR_CONFIG   := syn/pnr/config.mk
+PNR_REPORT   := syn/pnr/pnr_report.py
+PNR_SDC      := syn/pnr/yf_pnr.sdc
+PNR_CORES    ?= 3
+PNR_THREADS  ?= $(PNR_CORES)
+
+# Each run is capped in address space and wall time, so that a unit too
+# large for the machine fails alone.
+PNR_MEMORY   ?= 8589934592
+PNR_TIMEOUT  ?= 7200
+PNR_EQ_WALL  ?= 3600
+PNR_LIMIT     = prlimit --as=$(PNR_MEMORY) timeout $(PNR_TIMEOUT)
+
+# The synthesis libraries and file list rules of synth.mk are shared.
+PNR_LIBS = $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(SYNTH_MACRO_LIBS)
+
+.PHONY: pnr
+
+# =============================================================================
+# All units
+# =============================================================================
+# Every unit is run even after a failure, and the target fails at the end.
+pnr:
+	@mkdir -p $(PNR_BUILD)
+	@start=$$(date +%s); failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "pnr: $(words $(PNR_UNITS)) units in $$seconds s, failed:$${failed:- none}" | tee $(PNR_BUILD)/pnr.txt; \
+	[[ -z $$failed ]]
+
+# =============================================================================
+# One unit
+# =============================================================================
+# Synthesis writes the stages for the proof. The flow then lays out the
+# netlist, the report script checks the sign-off figures, and the routed
+# netlist is proved against a reference of the source. The proof runs even
+# when sign-off fails, and the target fails if either does.
+pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
+	@for tool in gatesyn $(PNR_TOOL) $(PNR_EQ_TOOL) prlimit timeout python3; do \
+	  command -v $$tool > /dev/null || { echo "pnr: $$tool not found"; exit 1; }; done
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@for file in $(PNR_FILES) $(PNR_CONFIG) $(PNR_SDC) $(PNR_REPORT) $(SYNTH_MACRO_LIBS); do \
+	  test -f $$file || { echo "pnr: missing $$file"; exit 1; }; done
+	@dir=$(PNR_BUILD)/$*; rm -rf $$dir; mkdir -p $$dir/synth $$dir/eq/in; \
+	date +%s > $$dir/start.txt; \
+	echo "pnr: $* from $(PNR_FILES)$(if $(PNR_PARAMETERS_$*), with $(PNR_PARAMETERS_$*))"
+
+	@# Synthesis with the unit constraints, keeping the stages for the proof
+	@dir=$(PNR_BUILD)/$*; status=0; \
+	$(PNR_LIMIT) gatesyn --top $* $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(PNR_LIBS)) \
+	  --sdc syn/yf_unit.sdc --same-polarity --reset $(SYNTH_RESET) --figures 'pin_trees $(SYNTH_PIN_TREES)' \
+	  --threads $(PNR_THREADS) --stages $$dir/eq/in/stages -o $$dir/synth/$*.v -F $(PNR_FILES) \
+	  > $$dir/synth/synth.log 2>&1 || status=$$?; \
+	if (( status != 0 )) || grep -q '^ERROR' $$dir/synth/synth.log; then \
+	  tail -20 $$dir/synth/synth.log; echo "pnr: FAILED, synthesis of $* with exit status $$status"; exit 1; fi; \
+	grep 'FLOW-040' $$dir/synth/synth.log || true
+
+	@# Layout in the stock flow
+	@dir=$(PNR_BUILD)/$*; status=0; \
+	$(PNR_LIMIT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile finish \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$* \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD))/$*/synth/$*.v \
+	  WORK_HOME=$(abspath $(PNR_BUILD))/$*/flow \
+	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) \
+	  > $$dir/flow.log 2>&1 || status=$$?; \
+	if (( status != 0 )); then \
+	  tail -30 $$dir/flow.log; echo "pnr: FAILED, layout of $* with exit status $$status ($$dir/flow.log)"; exit 1; fi
+
+	@# Sign-off figures, then the proof of the routed netlist
+	@dir=$(PNR_BUILD)/$*; signoff=0; proof=0; \
+	python3 $(PNR_REPORT) --top $* --run $$dir/flow \
+	  | tee $$dir/pnr_report.txt || signoff=1; \
+	gatesyn ref --top $* $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) \
+	  -o $$dir/eq/in/ref.v --findings $$dir/eq/in/findings.txt -F $(PNR_FILES) \
+	  > $$dir/eq/ref.log 2>&1 || { tail -20 $$dir/eq/ref.log; echo "pnr: FAILED, reference of $*"; exit 1; }; \
+	if grep -qE '^(x|z|undriven|full_case|parallel_case|stop) ' $$dir/eq/in/findings.txt; then \
+	  grep -E '^(x|z|undriven|full_case|parallel_case|stop) ' $$dir/eq/in/findings.txt | head; \
+	  echo "pnr: FAILED, the reference of $* holds unknown values, which the job does not allow"; exit 1; fi; \
+	netlist=$$(ls $$dir/flow/results/*/$*/base/6_final.v); \
+	cp $$netlist $$dir/eq/in/net.v; \
+	gated=$$(grep -c '^ *ICG' $$dir/eq/in/net.v || true); \
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$*'"; \
+	  echo "verilog_design2_top: '$*'"; \
+	  echo "liberty_files: [$$(for lib in $(abspath $(PNR_LIBS)); do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['i_clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  if (( gated > 0 )); then echo "control_rule: off"; fi; \
+	  echo "threads: $(PNR_THREADS)"; \
+	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; } > $$dir/eq/job.yaml; \
+	if (( gated > 0 )); then \
+	  echo "pnr: $* has $$gated clock gates, so the proof runs with control_rule off and checks no glitches or crossings"; fi; \
+	( cd $$dir/eq && prlimit --as=$(PNR_MEMORY) $(PNR_EQ_TOOL) --config job.yaml > run.log 2>&1 ) || proof=$$?; \
+	grep -E 'Verdict' $$dir/eq/run.log || tail -5 $$dir/eq/run.log; \
+	seconds=$$(( $$(date +%s) - $$(cat $$dir/start.txt) )); \
+	echo "pnr: $* signoff $$( (( signoff )) && echo FAILED || echo passed), proof exit $$proof, $$seconds s in all" \
+	  | tee $$dir/result.txt; \
+	(( signoff == 0 && proof == 0 ))
