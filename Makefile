@@ -29,6 +29,7 @@ MUTANT_ARGS ?=
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 # =============================================================================
 # Verilator simulation builds
