@@ -90,8 +90,8 @@ def main():
 
     row = (args.top, cells, f"{core:.1f}", f"{util:.3f}", macros, f"{setup:.1f}", f"{hold:.1f}",
            drc, unrouted, f"{seconds:.0f}")
-    print(" ".join(f"{name:>10}" for name in COLUMNS))
-    print(" ".join(f"{str(value):>10}" for value in row))
+    print(f"{COLUMNS[0]:<16}" + " ".join(f"{name:>10}" for name in COLUMNS[1:]))
+    print(f"{row[0]:<16}" + " ".join(f"{str(value):>10}" for value in row[1:]))
 
     misses = []
     if setup < 0:
