@@ -25,6 +25,7 @@ export SDC_FILE        = $(PNR_SETTINGS)yf_pnr.sdc
 # The SDC leaves the reset untimed until its net is buffered. The clock tree
 # stage times it again before its own repair.
 export PRE_CTS_TCL     = $(PNR_SETTINGS)reset_timing.tcl
+export POST_CTS_TCL    = $(PNR_SETTINGS)hold_repair.tcl
 
 # Worst slack of each sign-off corner and the unrouted nets, for the report
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS)signoff.tcl
