@@ -5,10 +5,15 @@
 # =============================================================================
 # Units and settings
 # =============================================================================
-# The units that no other change is waiting on come first. A unit may be a
-# module with parameters, given as -G words in PNR_PARAMETERS_<unit>.
+# The units that no other change is waiting on come first. The framer of
+# some 500,000 cells is laid out by its six parts, so that each run stays
+# within the cores, memory and time of one job. A unit may be a module with
+# parameters, given as -G words in PNR_PARAMETERS_<unit>.
+PNR_RXFRM_PARTS := \
+  yf_rxfrm_corr yf_rxfrm_find yf_rxfrm_lock yf_rxfrm_shift yf_rxfrm_pilot yf_rxfrm_words
+
 PNR_UNITS ?= \
-  yf_siso yf_bch_hd_word yf_rxfrm yf_txfrm yf_ingress yf_regs \
+  yf_siso yf_bch_hd_word $(PNR_RXFRM_PARTS) yf_txfrm yf_ingress yf_regs \
   yf_egress yf_ham_sd yf_bch_hd_stc yf_brd_enc yf_stc_enc
 
 PNR_TOOL     := laypnr
