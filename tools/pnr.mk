@@ -7,14 +7,26 @@
 # =============================================================================
 # The units that no other change is waiting on come first. The framer of
 # some 500,000 cells is laid out by its six parts, so that each run stays
-# within the cores, memory and time of one job. A unit may be a module with
-# parameters, given as -G words in PNR_PARAMETERS_<unit>.
+# within the cores, memory and time of one job. A unit is a module, or a
+# module and a variant (module.variant) whose parameters are given as -G
+# words in PNR_PARAMETERS_<unit>.
 PNR_RXFRM_PARTS := \
   yf_rxfrm_corr yf_rxfrm_find yf_rxfrm_lock yf_rxfrm_shift yf_rxfrm_pilot yf_rxfrm_words
 
+PNR_STC_WIN_PARTS := \
+  yf_stc_win_arrival yf_stc_win_timing yf_stc_win_banks yf_stc_win_decode yf_stc_win_final
+
+PNR_BRD_WIN_PARTS := \
+  yf_brd_win_timing yf_brd_win_rings yf_brd_win_egress_row yf_brd_win_arrival yf_brd_win_final \
+  yf_brd_win_soft yf_brd_win_soft.decisions yf_brd_win_stage4 yf_brd_win_hard.stage5
+
+PNR_PARAMETERS_yf_brd_win_soft.decisions := -G DECISIONS=1
+PNR_PARAMETERS_yf_brd_win_hard.stage5    := -G MERGE_FRONT=0 -G MERGE_COLUMN=1
+
 PNR_UNITS ?= \
   yf_siso yf_bch_hd_word $(PNR_RXFRM_PARTS) yf_txfrm yf_ingress yf_regs \
-  yf_egress yf_ham_sd yf_bch_hd_stc yf_brd_enc yf_stc_enc
+  yf_egress yf_ham_sd yf_bch_hd_stc yf_brd_enc yf_stc_enc \
+  $(PNR_STC_WIN_PARTS) $(PNR_BRD_WIN_PARTS)
 
 PNR_TOOL     := laypnr
 PNR_EQ_TOOL  := eqcheck
@@ -59,6 +71,7 @@ pnr:
 # netlist, the report script checks the sign-off figures, and the routed
 # netlist is proved against a reference of the source. The proof runs even
 # when sign-off fails, and the target fails if either does.
+pnr-%: PNR_MODULE = $(firstword $(subst ., ,$*))
 pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	@for tool in gatesyn $(PNR_TOOL) $(PNR_EQ_TOOL) prlimit timeout python3; do \
 	  command -v $$tool > /dev/null || { echo "pnr: $$tool not found"; exit 1; }; done
@@ -71,9 +84,9 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 
 	@# Synthesis with the unit constraints, keeping the stages for the proof
 	@dir=$(PNR_BUILD)/$*; status=0; \
-	$(PNR_LIMIT) gatesyn --top $* $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(PNR_LIBS)) \
+	$(PNR_LIMIT) gatesyn --top $(PNR_MODULE) $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(PNR_LIBS)) \
 	  --sdc syn/yf_unit.sdc --same-polarity --reset $(SYNTH_RESET) --figures 'pin_trees $(SYNTH_PIN_TREES)' \
-	  --threads $(PNR_THREADS) --stages $$dir/eq/in/stages -o $$dir/synth/$*.v -F $(PNR_FILES) \
+	  --threads $(PNR_THREADS) --stages $$dir/eq/in/stages -o $$dir/synth/$(PNR_MODULE).v -F $(PNR_FILES) \
 	  > $$dir/synth/synth.log 2>&1 || status=$$?; \
 	if (( status != 0 )) || grep -q '^ERROR' $$dir/synth/synth.log; then \
 	  tail -20 $$dir/synth/synth.log; echo "pnr: FAILED, synthesis of $* with exit status $$status"; exit 1; fi; \
@@ -82,8 +95,8 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	@# Layout in the stock flow
 	@dir=$(PNR_BUILD)/$*; status=0; \
 	$(PNR_LIMIT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile finish \
-	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$* \
-	  SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD))/$*/synth/$*.v \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_MODULE) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD))/$*/synth/$(PNR_MODULE).v \
 	  WORK_HOME=$(abspath $(PNR_BUILD))/$*/flow \
 	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) \
 	  > $$dir/flow.log 2>&1 || status=$$?; \
@@ -92,22 +105,22 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 
 	@# Sign-off figures, then the proof of the routed netlist
 	@dir=$(PNR_BUILD)/$*; signoff=0; proof=0; \
-	python3 $(PNR_REPORT) --top $* --run $$dir/flow \
+	python3 $(PNR_REPORT) --top $(PNR_MODULE) --run $$dir/flow \
 	  | tee $$dir/pnr_report.txt || signoff=1; \
-	gatesyn ref --top $* $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) \
+	gatesyn ref --top $(PNR_MODULE) $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) \
 	  -o $$dir/eq/in/ref.v --findings $$dir/eq/in/findings.txt -F $(PNR_FILES) \
 	  > $$dir/eq/ref.log 2>&1 || { tail -20 $$dir/eq/ref.log; echo "pnr: FAILED, reference of $*"; exit 1; }; \
 	if grep -qE '^(x|z|undriven|full_case|parallel_case|stop) ' $$dir/eq/in/findings.txt; then \
 	  grep -E '^(x|z|undriven|full_case|parallel_case|stop) ' $$dir/eq/in/findings.txt | head; \
 	  echo "pnr: FAILED, the reference of $* holds unknown values, which the job does not allow"; exit 1; fi; \
-	netlist=$$(ls $$dir/flow/results/*/$*/base/6_final.v); \
+	netlist=$$(ls $$dir/flow/results/*/$(PNR_MODULE)/base/6_final.v); \
 	cp $$netlist $$dir/eq/in/net.v; \
 	gated=$$(grep -c '^ *ICG' $$dir/eq/in/net.v || true); \
 	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$*'"; \
-	  echo "verilog_design2_top: '$*'"; \
+	  echo "verilog_design1_top: '$(PNR_MODULE)'"; \
+	  echo "verilog_design2_top: '$(PNR_MODULE)'"; \
 	  echo "liberty_files: [$$(for lib in $(abspath $(PNR_LIBS)); do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
