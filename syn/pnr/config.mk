@@ -61,3 +61,10 @@ export CORE_UTILIZATION  ?= 50
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
+
+# =============================================================================
+# Repair
+# =============================================================================
+# Hold is repaired on estimated wires, and routing can take a few ps back, so
+# the repairs aim at 5 ps of hold slack.
+export HOLD_SLACK_MARGIN = 5
