@@ -69,8 +69,9 @@ pnr:
 # =============================================================================
 # Synthesis writes the stages for the proof. The flow then lays out the
 # netlist, the report script checks the sign-off figures, and the routed
-# netlist is proved against a reference of the source. The proof runs even
-# when sign-off fails, and the target fails if either does.
+# netlist is proved against a reference of the source, in which the library
+# cells (macros, clock gates) stay boxes. The proof runs even when sign-off
+# fails, and the target fails if either does.
 pnr-%: PNR_MODULE = $(firstword $(subst ., ,$*))
 pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	@for tool in gatesyn $(PNR_TOOL) $(PNR_EQ_TOOL) prlimit timeout python3; do \
@@ -103,11 +104,15 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	if (( status != 0 )); then \
 	  tail -30 $$dir/flow.log; echo "pnr: FAILED, layout of $* with exit status $$status ($$dir/flow.log)"; exit 1; fi
 
-	@# Sign-off figures, then the proof of the routed netlist
+	@$(MAKE) --no-print-directory pnr-check-$*
+
+# The sign-off report and the proof of a finished layout, also alone
+pnr-check-%: PNR_MODULE = $(firstword $(subst ., ,$*))
+pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	@dir=$(PNR_BUILD)/$*; signoff=0; proof=0; \
 	python3 $(PNR_REPORT) --top $(PNR_MODULE) --run $$dir/flow \
 	  | tee $$dir/pnr_report.txt || signoff=1; \
-	gatesyn ref --top $(PNR_MODULE) $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) \
+	gatesyn ref --top $(PNR_MODULE) $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(PNR_LIBS)) \
 	  -o $$dir/eq/in/ref.v --findings $$dir/eq/in/findings.txt -F $(PNR_FILES) \
 	  > $$dir/eq/ref.log 2>&1 || { tail -20 $$dir/eq/ref.log; echo "pnr: FAILED, reference of $*"; exit 1; }; \
 	if grep -qE '^(x|z|undriven|full_case|parallel_case|stop) ' $$dir/eq/in/findings.txt; then \
