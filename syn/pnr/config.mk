@@ -68,3 +68,12 @@ export PLACE_DENSITY     ?= 0.60
 # Hold is repaired on estimated wires, and routing can take a few ps back, so
 # the repairs aim at 5 ps of hold slack.
 export HOLD_SLACK_MARGIN = 5
+
+# =============================================================================
+# Pins
+# =============================================================================
+# The framer parts have some 10,000 pins on a core sized by their cells, so
+# pins use two layers in each direction at one track apart.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
