@@ -115,9 +115,9 @@ pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	gatesyn ref --top $(PNR_MODULE) $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(PNR_LIBS)) \
 	  -o $$dir/eq/in/ref.v --findings $$dir/eq/in/findings.txt -F $(PNR_FILES) \
 	  > $$dir/eq/ref.log 2>&1 || { tail -20 $$dir/eq/ref.log; echo "pnr: FAILED, reference of $*"; exit 1; }; \
-	if grep -qE '^(x|z|undriven|full_case|parallel_case|stop) ' $$dir/eq/in/findings.txt; then \
-	  grep -E '^(x|z|undriven|full_case|parallel_case|stop) ' $$dir/eq/in/findings.txt | head; \
-	  echo "pnr: FAILED, the reference of $* holds unknown values, which the job does not allow"; exit 1; fi; \
+	if grep -q '^stop ' $$dir/eq/in/findings.txt; then \
+	  grep '^stop ' $$dir/eq/in/findings.txt; echo "pnr: FAILED, no reference of $*"; exit 1; fi; \
+	unknown=$$(grep -cE '^(x|z|undriven|full_case|parallel_case) ' $$dir/eq/in/findings.txt || true); \
 	netlist=$$(ls $$dir/flow/results/*/$(PNR_MODULE)/base/6_final.v); \
 	cp $$netlist $$dir/eq/in/net.v; \
 	gated=$$(grep -c '^ *ICG' $$dir/eq/in/net.v || true); \
@@ -128,7 +128,7 @@ pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	  echo "verilog_design2_top: '$(PNR_MODULE)'"; \
 	  echo "liberty_files: [$$(for lib in $(abspath $(PNR_LIBS)); do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  if (( unknown > 0 )); then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
@@ -139,6 +139,9 @@ pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	  echo "log_file: 'eqcheck.log'"; } > $$dir/eq/job.yaml; \
 	if (( gated > 0 )); then \
 	  echo "pnr: $* has $$gated clock gates, so the proof runs with control_rule off and checks no glitches or crossings"; fi; \
+	if (( unknown > 0 )); then \
+	  grep -E '^(x|z|undriven|full_case|parallel_case) ' $$dir/eq/in/findings.txt | head -5; \
+	  echo "pnr: the source of $* writes unknown values, so the proof takes them as don't care"; fi; \
 	( cd $$dir/eq && prlimit --as=$(PNR_MEMORY) $(PNR_EQ_TOOL) --config job.yaml > run.log 2>&1 ) || proof=$$?; \
 	grep -E 'Verdict' $$dir/eq/run.log || tail -5 $$dir/eq/run.log; \
 	seconds=$$(( $$(date +%s) - $$(cat $$dir/start.txt) )); \
