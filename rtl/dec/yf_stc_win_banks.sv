@@ -135,7 +135,9 @@ module yf_stc_win_banks
           end
         end
 
-        assign enable = i_beat && enable_r;
+        // Reset gates the macro enable, because the first clock edge of reset
+        // samples the enable and address registers before they are reset.
+        assign enable = i_rst_n && i_beat && enable_r;
 
         always_comb begin
           case (source_r)
@@ -238,7 +240,7 @@ module yf_stc_win_banks
         .SHAPE(FAKERAM7_256X256)
     ) u_ram (
         .i_clk       (i_clk),
-        .i_enable    (i_beat && sign_enable_r[u]),
+        .i_enable    (i_rst_n && i_beat && sign_enable_r[u]),
         .i_write     (sign_write_r[u]),
         .i_addr      (sign_addr_r[u]),
         .i_write_data(i_sign_write_tiles[u]),
