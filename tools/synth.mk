@@ -30,6 +30,10 @@ SYNTH_THREADS ?= 4
 SYNTH_PIN_TREES ?= 8
 SYNTH_TIMEOUT ?= 2400
 
+# Every run writes its inner stages for the equivalence check (SYNTH_STAGES=0
+# leaves them out).
+SYNTH_STAGES ?= 1
+
 # Every synthesis and timing process runs with its address space capped at
 # 10 GiB, so that a run that grows too far fails on its own rather than
 # starving the other jobs of the machine.
@@ -187,6 +191,7 @@ synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))" \
 	  macros="$(SYNTH_MACRO_LIBS) $(call SYNTH_BOX_LIBS,ss)" skip="$(SYNTH_SKIP)" pin_trees=$(SYNTH_PIN_TREES) \
 	  blackboxes="$(SYNTH_BUDGET)" keep="$(SYNTH_KEEP)" \
+	  $(if $(filter 1,$(SYNTH_STAGES)),stages=$(SYNTH_DIR)/stages) \
 	  > $(SYNTH_DIR)/synth.log 2>&1 || status=$$?; \
 	if (( status == 124 )); then \
 	  echo "synth: FAILED, stopped after $(SYNTH_TIMEOUT) s ($(SYNTH_DIR)/synth.log)"; exit 1; fi; \

@@ -11,6 +11,7 @@ set option(skip) {}
 set option(pin_trees) 0
 set option(blackboxes) {}
 set option(keep) {}
+set option(stages) {}
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
@@ -135,7 +136,12 @@ if {abs($period - $option(period)) > 0.5} {
 # =============================================================================
 # Synthesis
 # =============================================================================
-synthesize
+# The inner stages guide the equivalence check and leave the netlist as it is.
+if {$option(stages) ne {}} {
+  synthesize -stages $option(stages)
+} else {
+  synthesize
+}
 
 # =============================================================================
 # Netlist and reports
