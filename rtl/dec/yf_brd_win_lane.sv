@@ -428,7 +428,7 @@ module yf_brd_win_lane
         .i_front_llr(in_front_llr[t]),
         .i_front_extrinsic(in_front_ext[t]),
         .i_front_history(in_front_history[t]),
-        .i_batch(i_trip[t][BATCH+WIN_BATCHES-1:BATCH]),
+        .i_next_batch(i_trip[t][BATCH-1+:WIN_BATCHES]),
         .o_engine_valid(o_soft_valid[t]),
         .o_engine_channel(o_soft_channel[t]),
         .o_engine_extrinsic(o_soft_extrinsic[t]),
@@ -628,5 +628,37 @@ module yf_brd_win_lane
   // stage 4 failures change nothing
   logic unused_outcomes;
   assign unused_outcomes = ^hard_fail[0];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // A soft stage registers its batch select from the trip bit before it, which
+  // gives the same select only while the trip moves one bit a beat.
+  for (genvar t = 0; t < SOFT_STAGES; t++) begin : g_trip_shift
+    logic [WIN_BATCHES-1:0] trip_batch;
+    logic [WIN_BATCHES-1:0] trip_next;
+
+    assign trip_batch = i_trip[t][WIN_READ_TO_BATCH+:WIN_BATCHES];
+
+    always_comb begin
+      if (!i_rst_n || i_time.flush) begin
+        trip_next = '0;
+      end else if (beat) begin
+        trip_next = i_trip[t][WIN_READ_TO_BATCH-1+:WIN_BATCHES];
+      end else begin
+        trip_next = trip_batch;
+      end
+    end
+
+    a_batch_trip_shift :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(trip_next) == trip_batch)
+    else $error("yf_brd_win_lane: stage %0d trip off its one-beat shift", t + 1);
+
+    a_batch_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_soft_valid[t] == (trip_batch != '0))
+    else $error("yf_brd_win_lane: stage %0d batch select copy off the trip", t + 1);
+  end
+`endif
 
 endmodule

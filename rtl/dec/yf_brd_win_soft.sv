@@ -20,7 +20,7 @@ module yf_brd_win_soft
     input  ext_block_t     [BRD_COLUMNS-1:0] i_front_extrinsic,
     input  logic           [BRD_COLUMNS-1:0] i_front_history,
     // engines
-    input  logic           [WIN_BATCHES-1:0] i_batch,
+    input  logic           [WIN_BATCHES-1:0] i_next_batch,
     output logic                             o_engine_valid,
     output llr_component_t [WIN_ENGINES-1:0] o_engine_channel,
     output ext_component_t [WIN_ENGINES-1:0] o_engine_extrinsic,
@@ -63,7 +63,32 @@ module yf_brd_win_soft
   end
 
   // ===========================================================================
-  // Batch select and transpose
+  // Batch select
+  // ===========================================================================
+  // The select of the batch beat reaches about 10,000 gates of the transpose,
+  // so every engine and column takes a registered copy of its own, loaded a
+  // beat early from the select of the next beat. The copies carry keep so
+  // that synthesis does not join them back into one register.
+  logic [WIN_ENGINES-1:0][BRD_COLUMNS-1:0][WIN_BATCHES-1:0] batch;
+
+  for (genvar e = 0; e < WIN_ENGINES; e++) begin : g_select_engine
+    for (genvar c = 0; c < BRD_COLUMNS; c++) begin : g_select_column
+      (* keep *) logic [WIN_BATCHES-1:0] select_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_flush) begin
+          select_r <= '0;
+        end else if (i_beat) begin
+          select_r <= i_next_batch;
+        end
+      end
+
+      assign batch[e][c] = select_r;
+    end
+  end
+
+  // ===========================================================================
+  // Transpose
   // ===========================================================================
   // Engine e takes component 4*b + e in batch b. Front bits of a component are
   // a column of each front block and back bits a row of each back block.
@@ -76,13 +101,13 @@ module yf_brd_win_soft
         for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
           for (int unsigned i = 0; i < BRD_B; i++) begin
             o_engine_channel[e][BRD_B*c+i] |=
-                i_batch[b] ? front_llr_r[c][BRD_B*i+WIN_BATCHES*b+e] : '0;
+                batch[e][c][b] ? front_llr_r[c][BRD_B*i+WIN_BATCHES*b+e] : '0;
             o_engine_extrinsic[e][BRD_B*c+i] |=
-                i_batch[b] ? front_extrinsic_r[c][BRD_B*i+WIN_BATCHES*b+e] : '0;
+                batch[e][c][b] ? front_extrinsic_r[c][BRD_B*i+WIN_BATCHES*b+e] : '0;
             o_engine_channel[e][HALF+BRD_B*c+i] |=
-                i_batch[b] ? back_llr_r[c][BRD_B*(WIN_BATCHES*b+e)+i] : '0;
+                batch[e][c][b] ? back_llr_r[c][BRD_B*(WIN_BATCHES*b+e)+i] : '0;
             o_engine_extrinsic[e][HALF+BRD_B*c+i] |=
-                i_batch[b] ? back_extrinsic_r[c][BRD_B*(WIN_BATCHES*b+e)+i] : '0;
+                batch[e][c][b] ? back_extrinsic_r[c][BRD_B*(WIN_BATCHES*b+e)+i] : '0;
           end
         end
       end
@@ -92,7 +117,7 @@ module yf_brd_win_soft
     end
   end
 
-  assign o_engine_valid = (i_batch != '0);
+  assign o_engine_valid = (batch[0][0] != '0);
 
   // ===========================================================================
   // Result sets
@@ -234,8 +259,14 @@ module yf_brd_win_soft
   // ===========================================================================
 `ifndef SYNTHESIS
   a_batch_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_batch))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_next_batch))
   else $error("yf_brd_win_soft: two batches in one beat");
+
+  // every copy of the select holds the same batch
+  a_batch_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    batch == {(WIN_ENGINES * BRD_COLUMNS) {batch[0][0]}})
+  else $error("yf_brd_win_soft: copies of the batch select differ");
 
   // every result arrives exactly the engine latency after its batch
   for (genvar e = 0; e < WIN_ENGINES; e++) begin : g_round_trip
