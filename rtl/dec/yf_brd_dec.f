@@ -10,6 +10,7 @@ yf_brd_win_soft.sv
 yf_brd_win_hard.sv
 yf_brd_win_stage4.sv
 yf_brd_win_final.sv
+yf_brd_win_banks.sv
 yf_brd_win_lane.sv
 yf_brd_win.sv
 yf_brd_dec.sv
