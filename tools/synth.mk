@@ -81,18 +81,21 @@ SYNTH_MODEL ?= 1
 # one (SYNTH_BUDGET). OpenSTA's timing model takes one timing of the whole
 # netlist per input pin, which a unit with thousands of input bits and
 # hundreds of thousands of cells does not finish in hours. Such a box is
-# timed as a cell of its pins alone, a stub written from the port
-# declarations of its netlist, and its pins get the budgets of the unit
-# constraints in reverse: an input is due, and an output valid, at 0.6 of the
-# period, because the unit was timed with 0.4 of the period outside each of
-# its ports. A path through such a box is thus checked in two halves, each
-# against its own budget.
+# timed as a cell of its port budgets, written from the port declarations of
+# its netlist: the unit was timed with 0.4 of the period outside each of its
+# ports, so here the box takes the other 0.6. An input has a setup time of
+# 0.6 of the period, and an output is valid 0.6 of the period after the
+# clock. A second library gives the outputs a minimum delay of 0 for hold. A
+# path through such a box is thus checked in two halves, each against its
+# own budget, and the halves add up to the period.
 SYNTH_BUDGET ?=
 SYNTH_BUDGET_SHARE := 0.4
 
 # Each input pin of a stub loads its driver with about one register data pin
-# (fF), because the logic behind it is not seen.
+# (fF), because the logic behind it is not seen. Each output has the slew of
+# a register output with a light load (ps).
 SYNTH_BUDGET_LOAD := 0.5
+SYNTH_BUDGET_SLEW := 20
 
 # Modules kept whole in a run (SYNTH_KEEP) are built once each, whatever
 # their number of instances. synth-time times each of them alone from the
@@ -230,34 +233,38 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	       inside && $$1 ~ /^(input|output|inout)$$/ { print } \
 	       inside && $$1 == "endmodule" { print; inside = 0 }' $${pair#*:} > $$stub.v; \
 	  grep -qE '^[[:space:]]*(input|output)' $$stub.v || { echo "synth: FAILED, no ports of $$module in $${pair#*:}"; exit 1; }; \
-	  awk -v cell=$$module -v load=$(SYNTH_BUDGET_LOAD) -f tools/synth_stub.awk $$stub.v > $$stub.lib; \
-	  grep -q "cell ($$module)" $$stub.lib || { echo "synth: FAILED, no stub of $$module"; exit 1; }; \
+	  for bound in max min; do \
+	    delay=$$(awk -v p=$(SYNTH_PERIOD) -v s=$(SYNTH_BUDGET_SHARE) -v b=$$bound 'BEGIN {print (b == "max") ? (1 - s) * p : 0}'); \
+	    awk -v cell=$$module -v library=$${module}_$$bound -v clock=i_clk -v load=$(SYNTH_BUDGET_LOAD) \
+	      -v setup=$$(awk -v p=$(SYNTH_PERIOD) -v s=$(SYNTH_BUDGET_SHARE) 'BEGIN {print (1 - s) * p}') \
+	      -v delay=$$delay -v slew=$(SYNTH_BUDGET_SLEW) -f tools/synth_stub.awk $$stub.v > $$stub.$$bound.lib; \
+	    grep -q "cell ($$module)" $$stub.$$bound.lib || { echo "synth: FAILED, no stub of $$module"; exit 1; }; \
+	  done; \
+	  grep -q 'clock : true' $$stub.max.lib || { echo "synth: FAILED, no clock pin i_clk on $$module"; exit 1; }; \
 	done
 
-	@# Setup and hold at both corners on the netlist, its figures, and a
-	@# timing model of the netlist at each corner for a run that takes it as
-	@# a box
+	@# Setup and hold at both corners on the netlist, its figures at the
+	@# slow corner (they are the same at both), and a timing model of the
+	@# netlist at each corner for a run that takes it as a box
 	@for corner in $(SYNTH_CORNERS); do \
 	  status=0; \
 	  if [[ $$corner == ss ]]; then libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(call SYNTH_BOX_LIBS,ss)"; \
 	  else libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_FF)) $(call SYNTH_BOX_LIBS,ff)"; fi; \
-	  stubs=$$(ls $(SYNTH_DIR)/stubs/*.lib 2>/dev/null || true); \
-	  { for lib in $$libs $(SYNTH_MACRO_LIBS) $$stubs; do echo "read_liberty $$lib"; done; \
+	  stubs=$$(ls $(SYNTH_DIR)/stubs/*.max.lib 2>/dev/null || true); \
+	  { for lib in $$libs $(SYNTH_MACRO_LIBS); do echo "read_liberty $$lib"; done; \
+	    for stub in $$stubs; do echo "read_liberty -max $$stub"; echo "read_liberty -min $${stub%.max.lib}.min.lib"; done; \
 	    for file in $(SYNTH_TIMED); do echo "read_verilog $$file"; done; \
 	    echo "link_design $(SYNTH_TOP)"; \
 	    echo "read_sdc $(SYNTH_SDC)"; \
-	    echo "set budget_cells {$$(for stub in $$stubs; do basename $$stub .lib; done | tr '\n' ' ')}"; \
-	    echo "set budget_share $(SYNTH_BUDGET_SHARE)"; \
-	    echo "set budget_skip {i_clk}"; \
-	    echo "source tools/sta_budget.tcl"; \
 	    echo "report_checks -path_delay max -group_path_count 5 -digits 1"; \
 	    echo "report_checks -path_delay min -group_path_count 5 -digits 1"; \
 	    echo "report_worst_slack -max -digits 1"; \
 	    echo "report_tns -max -digits 1"; \
 	    echo "report_worst_slack -min -digits 1"; \
 	    echo "report_tns -min -digits 1"; \
-	    echo "set macro_cells {$(SYNTH_MACROS)}"; \
-	    echo "source tools/sta_figures.tcl"; \
+	    if [[ $$corner == ss ]]; then \
+	      echo "set macro_cells {$(SYNTH_MACROS)}"; \
+	      echo "source tools/sta_figures.tcl"; fi; \
 	    if (( $(SYNTH_MODEL) )); then \
 	      echo "write_timing_model -library_name $(SYNTH_TOP)_$$corner $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib"; fi; \
 	    echo "exit"; } > $(SYNTH_DIR)/sta_$$corner.tcl; \
