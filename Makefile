@@ -29,6 +29,8 @@ MUTANT_ARGS ?=
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/equiv.mk
+include tools/gatesim.mk
 
 # =============================================================================
 # Verilator simulation builds
