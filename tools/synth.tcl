@@ -12,6 +12,7 @@ set option(pin_trees) 0
 set option(blackboxes) {}
 set option(keep) {}
 set option(keep_registers) 0
+set option(stages) {}
 
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
@@ -143,7 +144,12 @@ if {abs($period - $option(period)) > 0.5} {
 # =============================================================================
 # Synthesis
 # =============================================================================
-synthesize
+# The inner stages guide the equivalence check and leave the netlist as it is.
+if {$option(stages) ne {}} {
+  synthesize -stages $option(stages)
+} else {
+  synthesize
+}
 
 # =============================================================================
 # Netlist and reports
