@@ -366,3 +366,90 @@ written once the window was built.
      - Interface sections 7.6 and 9.5 give them.
      - ``stc_rx_clean`` and ``stc_rx_errors`` compare every host beat flag
        and the counter snapshots with the staircase receive model.
+
+5. Findings of the release work
+===============================
+
+The changes of the release were checked against the specification by the
+model, the tests and the BER studies, and the faults found are given in the
+following table. Each row names the run that found it and the check that now
+covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 31
+     - A failed column component flagged every row of the block before it,
+       so at 13.9 dB 437,264 of 609,280 rows were flagged while 2,238 bits
+       were wrong.
+     - minor
+     - A failed row component flags its own row. A failed column component
+       flags the block whole only when no row component of the block failed
+       its last decode. Block 0 of a lock stays flagged whole
+       (interface section 9.5).
+     - ``stc_rx_errors`` checks the model's flags around two planted
+       4 x 4 patterns, one that flags exactly its rows and one that makes
+       the clean block before it take the fall-back, and compares the
+       design with the model. ``make ber-stc`` counts the rows under both
+       rules.
+   * - 32
+     - Under the rule of row 31 a row component decoded into another
+       codeword passes its checks, and it leaves unflagged when other row
+       components of its block failed. ``make ber-stc`` leaves row 7 of
+       block 31 (seed 3,385,003, fixed point) and row 292 of block 17 (seed
+       3,385,000, floating point) in error at 13.85 dB, at a post-FEC BER
+       of 6.1e-5 and 5.6e-5.
+     - critical
+     - Open. The earlier whole-block flag covers both cases. A rule is
+       needed that ``make ber-stc`` shows leaves no row in error unflagged
+       at or below 1e-4. Listed among the known issues.
+     - ``make ber-stc`` fails such a point and prints the block, row,
+       wrong columns and failed components.
+   * - 33
+     - ``rx_counters`` failed in the coverage build with a flagged host
+       beat that the model left unflagged. Two host beats completed four
+       cycles before a loss of lock, the first was dropped at the full
+       output FIFO, and the check took the second for a beat that never
+       completed.
+     - minor
+     - The design is right (interface 9.6). The check accepts the flag of
+       a received beat that follows only optional beats left out. Every
+       bus-functional model draws from its own seeded generator, so a
+       ready pattern replays in both simulators.
+     - ``rx_counters_drop`` keeps the case in both simulators.
+   * - 34
+     - With line gaps the staircase egress sent up to one host beat per
+       cycle, so 188 host beat positions left up to 3 cycles apart from
+       frame to frame.
+     - minor
+     - The staircase egress sends its host beats on frame beats, counted
+       from the codeword valids of the staircase decoder inputs.
+     - ``egress_stc_gaps`` checks every position with 10 percent line
+       gaps, and ``stc_rx_clean_gaps`` checks the rule of interface 9.6 at
+       the top level.
+   * - 35
+     - From a random start state the first clock edge of reset let the
+       staircase bank registers, added to drive each macro from its own
+       register, access a macro past its depth.
+     - minor
+     - Reset gates the bank macro enables.
+     - ``random_init`` and ``stc_random_init`` start the DUT from a random
+       two-state value.
+   * - 36
+     - Both decoders and both encoders were clocked in either mode.
+     - minor
+     - The decoder and the encoder of the idle mode run on clocks gated by
+       ``yf_idle_gate``, open while their mode is selected, in reset or
+       while their direction is stopped, and for 64 cycles after. The 64
+       cycles are a margin over the hand-over after a flush (5 cycles
+       braided, 16 staircase), not a derived figure.
+     - Assertions in ``yf_top`` check the ports of a gated coder in every
+       closed cycle. ``stc_rx_mode_change`` holds an RX soft reset while
+       the braided decoder is gated, and the gate enables were read in its
+       waves and in those of ``tx_mode_change``.
