@@ -132,42 +132,87 @@ module yf_egress_stc
   // ===========================================================================
   // Pacing
   // ===========================================================================
-  // Host beats of a lock leave one per frame beat, so that their times count
-  // in frame beats alone, whatever the line gaps. The decoder hands a tile row
-  // over 5 cycles after its frame beat at i_frame_beat, and the send slot of
-  // that beat follows 2 cycles later, when the tile row can first send. After
-  // a flush, and before the first tile row of a lock, no frame beats follow
-  // and every cycle is a send slot.
+  // The decoder hands a tile row over 5 cycles after its frame beat at
+  // i_frame_beat, in the hand-over slot of that beat. Host beats of a lock
+  // leave in bursts, one per cycle, starting 2 + wait cycles after the
+  // hand-over of the tile row that completes them. The wait is the backlog of
+  // host beats that one host beat per frame beat would still hold at that
+  // frame beat. It depends on the hand-over beats alone, which repeat in every
+  // frame, so every host beat position keeps its cycles whatever the line
+  // gaps, and gaps only move the bursts apart. After a flush, and before the
+  // first tile row of a lock, every cycle is a send slot.
   localparam int unsigned TILE_BEAT_DELAY = 5;
-  localparam int unsigned SEND_BEAT_DELAY = TILE_BEAT_DELAY + 2;
+  localparam int unsigned BACKLOG_W = 5;
+  localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = BACKLOG_W'((QUEUE_DEPTH + 1) * BEATS_HIGH);
 
-  logic [SEND_BEAT_DELAY-1:0] beat_line_r;
+  logic [TILE_BEAT_DELAY-1:0] beat_line_r;
+  logic                       handover_slot;
   logic                       paced;
-  logic                       send_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       beat_line_r <= '0;
     end else begin
-      beat_line_r <= {beat_line_r[SEND_BEAT_DELAY-2:0], i_frame_beat};
+      beat_line_r <= {beat_line_r[TILE_BEAT_DELAY-2:0], i_frame_beat};
     end
   end
 
-  assign paced     = synced_r && (drain_r == '0);
-  assign send_slot = !paced || beat_line_r[SEND_BEAT_DELAY-1];
+  assign handover_slot = beat_line_r[TILE_BEAT_DELAY-1];
+  assign paced         = synced_r && (drain_r == '0);
+
+  // host beats completed by an accepted tile row
+  logic [ FILL_W-1:0] accept_fill_r;
+  logic [BEATS_W-1:0] accept_beats;
+
+  assign accept_beats = (accept_fill_r >= EIGHT_BEAT_FILL && !i_tile_first)
+      ? BEATS_HIGH
+      : BEATS_LOW;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      accept_fill_r <= '0;
+    end else if (accept) begin
+      accept_fill_r <= i_tile_first ? TILE_STEP : accept_fill_r + TILE_STEP;
+    end
+  end
+
+  // backlog in frame beats
+  logic [BACKLOG_W-1:0] backlog_r;
+  logic [BACKLOG_W-1:0] backlog_held;
+  logic [BACKLOG_W-1:0] backlog_sum;
+
+  assign backlog_held = paced ? backlog_r : '0;
+  assign backlog_sum  = backlog_held + (accept ? BACKLOG_W'(accept_beats) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      backlog_r <= '0;
+    end else if (handover_slot && backlog_sum != '0) begin
+      backlog_r <= backlog_sum - 1'b1;
+    end else begin
+      backlog_r <= backlog_sum;
+    end
+  end
 
   // ===========================================================================
   // Tile row queue
   // ===========================================================================
-  // Two slots written and read in turn. Only the control is reset.
-  tile_t [QUEUE_DEPTH-1:0] slot_r;
-  logic                    write_slot_r;
-  logic                    read_slot_r;
-  logic  [    QUEUE_W-1:0] queued_r;
-  logic                    load;
-  tile_t                   head;
+  // Two slots written and read in turn. Only the control is reset. The wait
+  // of a slot counts down to the cycle before its first send slot.
+  tile_t [QUEUE_DEPTH-1:0]                slot_r;
+  logic  [QUEUE_DEPTH-1:0][BACKLOG_W-1:0] slot_wait_r;
+  logic  [QUEUE_DEPTH-1:0]                slot_timed_r;
+  logic                                   write_slot_r;
+  logic                                   read_slot_r;
+  logic  [    QUEUE_W-1:0]                queued_r;
+  logic                                   load;
+  tile_t                                  head;
+  logic  [  BACKLOG_W-1:0]                head_wait;
+  logic                                   head_timed;
 
-  assign head = slot_r[read_slot_r];
+  assign head       = slot_r[read_slot_r];
+  assign head_wait  = slot_wait_r[read_slot_r];
+  assign head_timed = slot_timed_r[read_slot_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -191,6 +236,18 @@ module yf_egress_stc
         slot_r[k] <= arrival;
       end
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_run) begin
+        slot_wait_r[k]  <= '0;
+        slot_timed_r[k] <= 1'b0;
+      end else if (accept && (write_slot_r == k)) begin
+        slot_wait_r[k]  <= backlog_held + 1'b1;
+        slot_timed_r[k] <= drain_r == '0;
+      end else if (slot_wait_r[k] != '0) begin
+        slot_wait_r[k] <= slot_wait_r[k] - 1'b1;
+      end
+    end
   end
 
   // ===========================================================================
@@ -199,15 +256,17 @@ module yf_egress_stc
   // fill_r counts the words of the incomplete host beat, offset_r places the
   // first of them in the window and beats_left_r counts the complete host
   // beats of the stream still to be sent. The next tile row is loaded in the
-  // cycle that sends the last of them, so host beats leave in every send
-  // slot.
-  logic [ FILL_W-1:0] fill_r;
-  logic [ FILL_W-1:0] offset_r;
-  logic [BEATS_W-1:0] beats_left_r;
-  logic               tile_start_r;
-  logic               frame_start_r;
-  logic               send;
+  // cycle that sends the last of them, so bursts can follow back to back.
+  logic [   FILL_W-1:0] fill_r;
+  logic [   FILL_W-1:0] offset_r;
+  logic [  BEATS_W-1:0] beats_left_r;
+  logic                 tile_start_r;
+  logic                 frame_start_r;
+  logic [BACKLOG_W-1:0] wait_r;
+  logic                 send_slot;
+  logic                 send;
 
+  assign send_slot = !paced || (wait_r == '0);
   assign send = (beats_left_r != '0) && send_slot;
   assign load = (queued_r != '0)
       && (beats_left_r == '0 || (beats_left_r == BEATS_W'(1) && send_slot));
@@ -219,15 +278,22 @@ module yf_egress_stc
       beats_left_r  <= '0;
       tile_start_r  <= 1'b0;
       frame_start_r <= 1'b0;
+      wait_r        <= '0;
     end else if (load) begin
       fill_r        <= head.first ? TILE_STEP : fill_r + TILE_STEP;
       offset_r      <= head.first ? '1 : ~fill_r;
       beats_left_r  <= (fill_r >= EIGHT_BEAT_FILL && !head.first) ? BEATS_HIGH : BEATS_LOW;
       tile_start_r  <= 1'b1;
       frame_start_r <= head.first;
-    end else if (send) begin
-      beats_left_r <= beats_left_r - 1'b1;
-      tile_start_r <= 1'b0;
+      wait_r        <= (head_wait != '0) ? head_wait - 1'b1 : '0;
+    end else begin
+      if (send) begin
+        beats_left_r <= beats_left_r - 1'b1;
+        tile_start_r <= 1'b0;
+      end
+      if (wait_r != '0) begin
+        wait_r <= wait_r - 1'b1;
+      end
     end
   end
 
@@ -325,9 +391,24 @@ module yf_egress_stc
 
   // A tile row of a running lock arrives only in the hand-over slot of a beat.
   a_tile_in_beat_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && paced |-> beat_line_r[TILE_BEAT_DELAY-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && paced |-> handover_slot)
   else $error("yf_egress_stc: tile row handed over outside the slot of a frame beat");
+
+  a_backlog_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) backlog_r <= BACKLOG_MAX)
+  else $error("yf_egress_stc: backlog past the tile rows held");
+
+  // A tile row of a running lock enters the stream before its first send
+  // slot, and its host beats then leave in consecutive cycles.
+  a_burst_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && paced && head_timed |-> head_wait != '0)
+  else $error("yf_egress_stc: tile row reached its send slot behind the burst before it");
+
+  a_burst_consecutive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      send && paced && beats_left_r > BEATS_W'(1) ##1 paced |-> send)
+  else $error("yf_egress_stc: burst of host beats interrupted");
 
   a_beats_left_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beats_left_r <= BEATS_HIGH)
