@@ -14,8 +14,8 @@ module tb_yf_egress_stc;
   // inputs, and the testbench drives the frame beat that far ahead.
   localparam int unsigned TILE_BEAT_DELAY = 5;
 
-  // cycles back from a host beat in which its frame beat is looked for
-  localparam int unsigned LATENCY_CYCLES = 24;
+  // frame beats after the tile row tried for the latency
+  localparam int unsigned LATENCY_BEATS = 32;
 
   logic                clk = 1'b0;
   logic                rst_n = 1'b0;
@@ -167,14 +167,12 @@ module tb_yf_egress_stc;
 
   record_t records[$];
   bit      beat_at[$];
-  int      beat_index_at[$];
   int      beat_cycle[$];
   int      stream_cycle = 0;
   int      stream_start = -1;
 
   task automatic load_records();
     int      file;
-    int      beats;
     record_t record;
     file = $fopen({vector_dir, "/tiles.txt"}, "r");
     if (file == 0) $fatal(1, "cannot open %s/tiles.txt", vector_dir);
@@ -192,11 +190,8 @@ module tb_yf_egress_stc;
     end
     $fclose(file);
     repeat (DRAIN_CYCLES + TILE_BEAT_DELAY) beat_at.push_back(1'b1);
-    beats = 0;
     foreach (beat_at[c]) begin
-      beat_index_at.push_back(beat_at[c] ? beats : -1);
       if (beat_at[c]) beat_cycle.push_back(c);
-      beats += int'(beat_at[c]);
     end
   endtask
 
@@ -207,89 +202,108 @@ module tb_yf_egress_stc;
   // ===========================================================================
   // Latency per host beat position
   // ===========================================================================
-  // A host beat must leave a fixed number of frame beats after the beat of
-  // the tile row that completes it, plus a fixed number of cycles. For every
-  // offset d up to LATENCY_CYCLES a position keeps d while the cycle d before
-  // each of its host beats is a frame beat the same number of beats after
-  // that tile row. A position seen in two frames or more must keep an offset.
-  int             position_seen[int];
-  int             position_beats[int][LATENCY_CYCLES];
-  bit             position_kept[int][LATENCY_CYCLES];
-  int             position_cycles_min[int];
-  int             position_cycles_max[int];
+  // A host beat must leave D frame beats after the beat of the tile row that
+  // completes it, plus a number of cycles that depends on its position alone.
+  // D is one number for every position. Each D up to LATENCY_BEATS is tried,
+  // and it holds when no host beat leaves ahead of its frame beat and every
+  // position seen in two frames or more keeps its cycles.
+  int timed_position[$];
+  int timed_beat[$];
+  int timed_cycle[$];
 
   task automatic time_host_beat(int position, int arrival_beat, int stream_at);
-    int cycles;
-    cycles = stream_at - beat_cycle[arrival_beat];
-    if (!position_seen.exists(position)) begin
-      position_seen[position]       = 0;
-      position_cycles_min[position] = cycles;
-      position_cycles_max[position] = cycles;
-    end
-    if (cycles < position_cycles_min[position]) position_cycles_min[position] = cycles;
-    if (cycles > position_cycles_max[position]) position_cycles_max[position] = cycles;
-    for (int d = 0; d < LATENCY_CYCLES; d++) begin
-      int beats;
-      beats = beat_in(stream_at - d) ? beat_index_at[stream_at-d] - arrival_beat : -1;
-      if (position_seen[position] == 0) begin
-        position_beats[position][d] = beats;
-        position_kept[position][d]  = (beats >= 0);
-      end else if (beats != position_beats[position][d]) begin
-        position_kept[position][d] = 1'b0;
-      end
-    end
-    position_seen[position]++;
+    timed_position.push_back(position);
+    timed_beat.push_back(arrival_beat);
+    timed_cycle.push_back(stream_at);
   endtask
 
   task automatic report_latency();
-    int checked;
-    int varied;
-    int lost;
-    int low;
-    int high;
-    bit    common[LATENCY_CYCLES];
+    int    seen      [int];
+    int    cycles_min[int];
+    int    cycles_max[int];
+    int    checked;
+    int    varied;
+    int    best_varied;
+    int    best_beats;
+    int    best_checked;
+    int    best_low;
+    int    best_high;
+    int    low;
+    int    high;
+    bit    early;
     string offsets;
-    if (position_seen.num() == 0) return;
-    checked = 0;
-    varied  = 0;
-    lost    = 0;
-    low     = 1 << 30;
-    high    = 0;
-    foreach (common[d]) common[d] = 1'b1;
-    foreach (position_seen[p]) begin
-      bit kept;
-      if (position_seen[p] < 2) continue;
-      checked++;
-      kept = 1'b0;
-      foreach (common[d]) begin
-        kept |= position_kept[p][d];
-        common[d] &= position_kept[p][d];
-      end
-      if (!kept) begin
-        if (lost < 10) begin
-          $error("host beat position %0d: no fixed frame beats and cycles over %0d frames (%0d to %0d cycles)",
-                 p, position_seen[p], position_cycles_min[p], position_cycles_max[p]);
+    if (timed_position.size() == 0) return;
+    best_varied = 1 << 30;
+    best_beats  = -1;
+    offsets     = "";
+    for (int beats = 0; beats < LATENCY_BEATS; beats++) begin
+      seen.delete();
+      cycles_min.delete();
+      cycles_max.delete();
+      early = 1'b0;
+      foreach (timed_position[n]) begin
+        int p;
+        int cycles;
+        p = timed_position[n];
+        if (timed_beat[n] + beats >= beat_cycle.size()) begin
+          early = 1'b1;
+          break;
         end
-        lost++;
+        cycles = timed_cycle[n] - beat_cycle[timed_beat[n]+beats];
+        if (cycles < 0) begin
+          early = 1'b1;
+          break;
+        end
+        if (!seen.exists(p)) begin
+          seen[p]       = 0;
+          cycles_min[p] = cycles;
+          cycles_max[p] = cycles;
+        end
+        if (cycles < cycles_min[p]) cycles_min[p] = cycles;
+        if (cycles > cycles_max[p]) cycles_max[p] = cycles;
+        seen[p]++;
       end
-      if (position_cycles_max[p] != position_cycles_min[p]) varied++;
-      if (position_cycles_min[p] < low) low = position_cycles_min[p];
-      if (position_cycles_max[p] > high) high = position_cycles_max[p];
+      if (early) break;
+      checked = 0;
+      varied  = 0;
+      low     = 1 << 30;
+      high    = 0;
+      foreach (seen[p]) begin
+        if (seen[p] < 2) continue;
+        checked++;
+        if (cycles_max[p] != cycles_min[p]) begin
+          if (beats == 0 && varied < 10) begin
+            $display("host beat position %0d: %0d to %0d cycles after its tile row frame beat", p,
+                     cycles_min[p], cycles_max[p]);
+          end
+          varied++;
+        end
+        if (cycles_min[p] < low) low = cycles_min[p];
+        if (cycles_max[p] > high) high = cycles_max[p];
+      end
+      if (checked == 0) begin
+        $error("no host beat position was timed twice");
+        errors++;
+        return;
+      end
+      if (varied == 0) offsets = {offsets, $sformatf(" %0d", beats)};
+      if (varied < best_varied) begin
+        best_varied  = varied;
+        best_beats   = beats;
+        best_checked = checked;
+        best_low     = low;
+        best_high    = high;
+      end
     end
-    $display("%0d host beat positions timed in two frames or more, %0d without a fixed latency",
-             checked, lost);
-    $display("cycles from the tile row hand-over to the host beat: %0d to %0d, varying in %0d positions",
-             low, high, varied);
-    offsets = "";
-    foreach (common[d]) begin
-      if (common[d]) offsets = {offsets, $sformatf(" %0d", d)};
-    end
-    $display("cycles after a frame beat that keep the latency of every position:%s", offsets);
-    if (checked == 0) begin
-      $error("no host beat position was timed twice");
+    $display("%0d host beat positions timed in two frames or more, %0d vary at %0d frame beats",
+             best_checked, best_varied, best_beats);
+    $display("cycles from that frame beat to the host beat: %0d to %0d", best_low, best_high);
+    $display("frame beats after the tile row that give every position fixed cycles:%s", offsets);
+    if (best_varied != 0) begin
+      $error("no number of frame beats gives every host beat position a fixed latency, %0d %s %0d",
+             best_varied, "positions vary at", best_beats);
       errors++;
     end
-    errors += lost;
   endtask
 
   // ===========================================================================
