@@ -132,17 +132,15 @@ module yf_egress_stc
   // ===========================================================================
   // Pacing
   // ===========================================================================
-  // The decoder hands a tile row over 5 cycles after its frame beat at
-  // i_frame_beat, in the hand-over slot of that beat. Host beats of a lock
-  // leave in bursts, one per cycle, starting 2 + wait cycles after the
-  // hand-over of the tile row that completes them. The wait is the backlog of
-  // host beats that one host beat per frame beat would still hold at that
-  // frame beat. It depends on the hand-over beats alone, which repeat in every
-  // frame, so every host beat position keeps its cycles whatever the line
-  // gaps, and gaps only move the bursts apart. After a flush, and before the
-  // first tile row of a lock, every cycle is a send slot.
+  // A tile row is handed over 5 cycles after its frame beat at i_frame_beat.
+  // Its host beats leave as one burst, 2 + wait cycles later, where the wait
+  // is the backlog that one host beat per frame beat would hold at that beat.
+  // The backlog counts frame beats, so the wait of a tile row depends only on
+  // its place in the frame, and line gaps only move bursts apart. After a
+  // flush, and before the first tile row of a lock, every cycle is a send
+  // slot.
   localparam int unsigned TILE_BEAT_DELAY = 5;
-  localparam int unsigned BACKLOG_W = 5;
+  localparam int unsigned BACKLOG_W = 6;
   localparam logic [BACKLOG_W-1:0] BACKLOG_MAX = BACKLOG_W'((QUEUE_DEPTH + 1) * BEATS_HIGH);
 
   logic [TILE_BEAT_DELAY-1:0] beat_line_r;
