@@ -290,13 +290,18 @@ Host beat ``b`` (0 to 1911) of a staircase frame is scrambled information
 bits ``1024*b`` to ``1024*b + 1023``, xored with the scrambler sequence of
 interface section 3.4. It is complete when the tile row holding its last bit
 has been handed over, and it is flagged when a row holding any of its bits
-is flagged. ``yf_egress`` keeps up to three tile rows. While a lock runs it
-sends one host beat into the output FIFO per frame beat, which needs no
-handshake with the window, because at that rate the window schedule keeps
-at most 2.20 tile rows waiting (staircase window specification, section
-4.3). Every time in the egress then counts in frame beats from the
-hand-over of a tile row, and a host beat leaves a fixed number of cycles
-after its frame beat, whatever the line gaps (interface section 9.6).
+is flagged. ``yf_egress`` keeps up to three tile rows. While a lock runs,
+the host beats that a tile row completes leave as one burst of consecutive
+cycles, which starts a number of cycles after the hand-over that depends on
+the position of the tile row in the frame alone. Host beat ``b`` therefore
+leaves in the frame beat of the hand-over of its tile row plus a number of
+cycles ``c(b)`` of its own, whatever the line gaps and the error load
+(interface section 9.6). The egress needs no handshake with the window,
+because without line gaps the bursts leave exactly as one host beat per
+frame beat would, and at that rate the window schedule keeps at most 2.20
+tile rows waiting (staircase window specification, section 4.3). With the
+line valid in every cycle, host beats leave 1,754 to 1,785 cycles after the
+line beat of their first bit (``make test ONLY=stc_rx_full_rate``).
 
 The egress takes the frame beats from the input given in the following
 table.
@@ -308,8 +313,8 @@ Port                  Type                 Meaning
                                            marks a frame beat at the decoder inputs
 ====================  ===================  ==================================================
 
-Left unconnected, ``i_words_valid`` is all ones, every cycle counts as a
-frame beat and the host beats leave one per cycle.
+Left unconnected, ``i_words_valid`` is all ones and every cycle counts as a
+frame beat.
 
 After ``i_flush`` every complete host beat still leaves with its flag, at
 one per cycle because no frame beats follow, the host beat being assembled
@@ -333,23 +338,38 @@ A shifter of five stages, driven by a registered offset, takes the 32 words
 of the host beat from the lowest 63 words of the stream. A tile row
 completes seven host beats, or eight when 17 or more words of the previous
 one are left over. The next tile row enters the stream in the cycle that
-sends the last host beat of the one before, so a host beat leaves in every
-send slot while tile rows wait. The stream and both slots make the three
+sends the last host beat of the one before, so its burst can follow that
+one in the next cycle. The stream and both slots make the three
 tile rows of section 6.3. The schedule of the window keeps fewer than three
 tile rows waiting, and an assertion reports a tile row that arrives while
 three are held, which would be lost.
 
 A tile row is handed over 5 cycles after its frame beat at the decoder
 inputs (codeword register, egress read and 4 cycles of hand-over, section
-6.2), in the hand-over slot of that beat. The send slot of the beat follows
-2 cycles later, so a tile row taken in its hand-over slot enters the stream
-in the next cycle and sends its first host beat in the send slot of the
-same beat. A delay line of 7 registers on the frame beat gives both slots.
+6.2), in the hand-over slot of that beat, which a delay line of 5
+registers on the frame beat gives. The burst of a tile row starts ``w + 2``
+cycles after its hand-over slot, where the wait ``w`` is the number of host
+beats that a sender of one host beat per frame beat would still hold in
+that slot. A backlog register follows that sender. It adds the seven or
+eight host beats of every tile row taken and counts down by one in every
+hand-over slot, and its value in the hand-over slot of a tile row is the
+wait of that tile row. The wait is loaded into a countdown that goes with
+the tile row into its slot and then into the stream, and the burst starts
+when the countdown of the stream has run out.
+
+The wait counts frame beats, not cycles, so it follows from the hand-over
+beats alone, which the window schedule repeats in every frame. A line gap
+adds cycles between two hand-overs and moves their bursts apart, so bursts
+that do not meet without gaps never meet with them, and the tile rows
+waiting stay within the two slots.
+
 Before the first tile row of a lock, and from a flush to the first tile
 row of the next lock, every cycle is a send slot, because no frame beats
-follow a flush. An
-assertion reports a tile row taken outside a hand-over slot while a lock
-runs.
+follow a flush. Assertions report a tile row taken outside a hand-over slot
+while a lock runs, a tile row of a running lock that enters the stream
+after its first send slot, and a burst that stops before its last host
+beat.
+
 The first tile row of a frame restarts the count of words, which discards a
 host beat left incomplete by a flush, and marks its first host beat for the
 descrambler. A block is 239 host beats, so every block starts and ends on a
@@ -389,23 +409,28 @@ but the flush, stop and gap cycles is a frame beat.
 whose tile rows are handed over in the frame beats of the window schedule
 (``dv/model/yf_stc_win_check.py``), without line gaps and with a gap after
 10 percent of the frame beats. With ``i_rx_tready`` high, every host beat
-position must leave the same number of frame beats after the beat of the
-tile row that completes it, plus the same number of cycles, in all three
-frames. The results are given in the following table, with the cycles
-counted from the hand-over of that tile row to the host beat on
-``o_rx_tdata``.
+must leave ``D`` frame beats after the hand-over slot of the tile row that
+completes it, plus a number of cycles that is the same for its position in
+all three frames. ``D`` is one number for all positions, and every ``D``
+from 0 to 31 is tried. A host beat that leaves ahead of the frame beat
+ends the search. The results are given in the following table, with the
+cycles counted from that frame beat to the host beat on ``o_rx_tdata``.
 
-===========  =========  ===============  ===================  =====================  =====================================
-Test         Seed       Line gaps        Cycles               Positions varying      Make target
-                                                              in cycles
-===========  =========  ===============  ===================  =====================  =====================================
-line         1          none             4 to 19              0                      ``make test ONLY=egress_stc_line``
-gaps         1          10 percent       4 to 23              1,442                  ``make test ONLY=egress_stc_gaps``
-gaps         2          10 percent       4 to 23              1,459                  ``make regress ONLY=egress_stc_gaps``
-===========  =========  ===============  ===================  =====================  =====================================
+=======  ======  ==========  ===============  ===========  ==========  ====================================
+Test     Seed    Line gaps   ``D`` passing    Cycles       Positions   Make target
+                                                           varying
+=======  ======  ==========  ===============  ===========  ==========  ====================================
+line     1       none        0 to 4           4 to 19      0           ``make test ONLY=egress_stc_line``
+gaps     1       10 percent  0                4 to 19      0           ``make test ONLY=egress_stc_gaps``
+=======  ======  ==========  ===============  ===========  ==========  ====================================
 
-In every run each of the 1,912 positions keeps its frame beats and leaves 4
-cycles after a frame beat.
+Without line gaps any ``D`` up to 4 passes, because every cycle is a frame
+beat. At the top level ``stc_rx_clean_gaps`` drives five frames with a
+line gap after 10 percent of the line beats and measures every host beat
+from the egress read of its tile row in the model. All 1,912 positions
+keep their cycles at 0 frame beats after the egress read, and leave 20 to
+35 cycles after it on the host interface (``make regress
+ONLY=stc_rx_clean_gaps``).
 
 7. Clock gates
 ==============
