@@ -20,33 +20,38 @@ the same reason there.
 
    * - Item
      - Reason
-   * - Staircase flags near the threshold
-     - A rejected column component flags every row of the previous block
-       (interface section 9.5), so near the threshold most rows are flagged
-       while few bits are wrong (22,047 of 37,888 rows at 13.9 dB with 50
-       wrong bits of 18.1 M, ``make ber-stc BER_ARGS=--quick``). The full
-       curve of ``doc/staircase_decoder.rst`` section 6 was measured before
-       this rule and the rejection of known-zero corrections, and then left
-       rows in error without a flag below 13.85 dB, because the errors and
-       corrections of a component can add up to another codeword.
-   * - Staircase latency with line gaps
-     - With the line valid in every cycle each host beat position leaves at
-       the same latency in every frame (``stc_rx_full_rate``). With 10
-       percent line gaps (``stc_rx_clean``) 188 of the 1,912 host beat
-       positions left up to 3 cycles apart in two frames, counted from the
-       egress read of their last bits, because the egress sends at most one
-       host beat per cycle and a burst of tile rows queues behind earlier
-       beats. Interface section 9.6 asks for a fixed number of cycles per
-       position, so the staircase egress meets it only without gaps. The
-       tests check the latency only over gap-free spans.
+   * - Staircase rows in error without a flag
+     - Data corruption, release-blocking. A row component decoded into
+       another codeword passes its checks, and under the flag rule of
+       interface section 9.5 it leaves without a flag when other row
+       components of its block failed, because the fall-back to the whole
+       block is then not taken. ``make ber-stc`` leaves one such row at
+       13.85 dB in each variant, where the post-FEC BER is 6.1e-5 (fixed
+       point, seed 3,385,003, block 31, row 7, wrong columns 255, 275 and
+       327) and 5.6e-5 (floating point, seed 3,385,000, block 17, row 292),
+       and it fails that point. The earlier rule, which flagged a block
+       whole for any failed column component holding its information bits,
+       left no row in error unflagged at any point of the same run, but
+       flagged 437,264 of 609,280 rows at 13.9 dB against 99,285 now
+       (``doc/staircase_decoder.rst`` section 6).
+   * - Staircase egress at the end of a lock
+     - The staircase egress sends the host beats of each tile row as one
+       burst after a wait counted in frame beats, and ``stc_rx_clean``
+       checks interface section 9.6 with 10 percent line gaps. The window
+       reads the last blocks of a lock out earlier than in steady state,
+       so the tile rows of that last frame could get other waits than the
+       same positions of earlier frames, which ``a_burst_on_time`` would
+       report. This was found by reasoning. Every test ends a lock with a
+       flush, after which every cycle is a send slot.
    * - Staircase window proof
-     - ``formal/stc_win`` proves the pointer order on the timing module
-       alone. Its harness computes tile-row completions from the frame
-       position rather than from the arrival's fill counter, takes the
-       egress read beats from the table of the schedule checker, and
-       assumes that line gaps add no state, which the proof file argues but
-       does not prove. Bank conflicts and data are checked by simulation
-       assertions and by ``make schedule`` only.
+     - ``formal/stc_win`` proves the pointer order and the accesses found
+       one beat ahead for the macro registers on the timing module alone.
+       Its harness computes tile-row completions from the frame position,
+       7 beats after the beat of the last codeword of each row, rather than
+       from the arrival's fill counter, and assumes that line gaps add no
+       state, which the proof file argues but does not prove. Bank
+       conflicts and data are checked by simulation assertions and by
+       ``make schedule`` only.
    * - Staircase window registers
      - The window keeps about 32,000 flops of egress read stages beyond the
        register table of the reviewed schedule (``doc/staircase_window.rst``
@@ -93,38 +98,36 @@ the same reason there.
        earlier lane assignment, lowered the BER at 13.5 dB by about 13
        percent. Not adopted.
    * - Timing closure
-     - By the netlist timing of synthesis (``syn/README.rst``), the output
-       FIFO misses 1739 ps by 1,940 ps at the slow corner in ``yf_egress``
-       (``make synth-units``), because the read enable of its 17 macros
-       hangs on one gate. The layout estimate passes by 17 ps, and two
-       earlier attempts with copied address and enable registers made it
-       worse (best -788.7 ps). The bank part of the staircase window misses
-       by 1,340.5 ps, and its hold by 50 ps, for the same reason at the
-       address and write data pins of its macros
-       (``doc/staircase_decoder.rst`` section 5). Registered copies at the
-       pins need every access computed one beat early by the timing module,
-       which has not been tried, so these pins need buffer trees in layout
-       or that change. The arrival part of the staircase window misses the
-       layout estimate by 260 ps on paths from the ring half select to the
-       tile outputs after three runs. The batch select of the braided soft
-       stages misses by 20.1 ps (stage 3) and 8.7 ps (stages 1 and 2), and
-       the window lane misses the estimate by 146 ps. ``yf_ingress`` meets
-       the clock by 0.6 ps. Input ports with a minimum delay of 0 show hold
-       violations of up to 9.2 ps before layout.
+     - By OpenSTA on the synthesized netlists at the slow corner, the
+       output FIFO of ``yf_egress`` now meets the clock with a register
+       copy of its enables and addresses per macro column (+302.1 ps, hold
+       +0.3 ps at the fast corner, ``make synth-units``). The bank part of
+       the staircase window meets setup with registers at every macro
+       loaded one beat ahead (+338.4 ps), but the write data of its G
+       macros come straight from the arrival ring and miss hold by 50 ps
+       at both corners, because a tile row can be written in the beat after
+       it completes, so layout must add hold buffers on these 8,192 pins.
+       The staircase arrival meets the layout estimate by 6 ps. The soft
+       stages of the braided lane meet the clock with the batch select
+       registered per engine and column (+80.3 and +62.5 ps), but the shell
+       of the lane misses by 1,986.8 ps, and its hold by 26.5 ps, at the
+       write data and address pins of its bank macros, which one AND3 and
+       one inverter drive (``make synth-part-yf_brd_win_lane``), the same
+       fault that the FIFO had. The layout estimate of the lane meets the
+       clock by 29 ps. ``yf_ingress`` meets the clock by 0.6 ps. The
+       decode and final parts of the staircase window were not synthesized
+       again after their changes.
    * - Whole-design timing
-     - ``make synth`` synthesizes the units, the engines and every distinct
-       stage of the braided window lane (``syn/README.rst``), but OpenSTA
-       gave no result for the lane on its shell (stopped after 20 minutes of
-       CPU with 301,028 budgeted pins) or for the top (slow corner stopped
-       after 23 minutes, fast corner not started), so there is no
-       whole-design figure. This was the second attempt, after a timing
-       model of the lane that ran past 9 GB. The lane with ``H`` of
-       ``2C - 4`` entries has not been synthesized again.
+     - ``make synth`` times each budgeted box as a cell whose arcs hold its
+       port budgets, and the lane now has a summary at both corners. The
+       top was not synthesized on the final RTL (the first run was stopped
+       by the out-of-memory killer at 7.3 GB on a shared machine and the
+       second by hand), so there is no whole-design figure.
    * - Window registers
      - The braided window keeps about 290 kbit of pipeline registers per
        lane outside its macros (``doc/braided_window.rst`` section 5.2),
-       twice the earlier banking. The window lane file is 632 lines, above
-       the house limit of about 600.
+       twice the earlier banking. The banks moved out of the lane, which is
+       now 426 lines.
    * - Window macro fill
      - The braided window uses 448 macros against the cap of 640, and 80
        percent of their beats, but only 49 percent of their words hold live
@@ -139,14 +142,6 @@ the same reason there.
        minutes aimed at (``dv/tests/README.rst`` section 5). The braided
        top took 872 s. The build was not timed on an idle machine, and
        hierarchical blocks for the staircase engines did not shorten it.
-   * - ``rx_counters`` in the coverage build
-     - In the Verilator build with line coverage, whose host sink draws
-       another ready pattern, one host beat is flagged that the model leaves
-       unflagged (lock 1, frame 4, host beat 629, 152 cycles after a loss
-       of lock). The plain Verilator build and the simulator pass. Whether
-       the design or the model is wrong under that pattern is not settled.
-       Verilator draws every ``$urandom`` from one generator, so the sink's
-       pattern cannot be replayed in the simulator.
    * - Coverage
      - Measured in Verilator over the braided receive tests only, before
        the staircase decoder was placed: 97.2 percent of lines and 93.4
@@ -155,13 +150,15 @@ the same reason there.
        receive path has no coverage figure, and coverage is not part of
        ``make check``.
    * - Engine enable fanout
-     - The pipeline of each soft engine runs on a clock gated by its enable
-       through ``yf_clk_gate``, which synthesis maps to the library's
-       integrated clock gate, so the enable no longer reaches about 28,000
-       register enables. The gated clocks have not been through layout.
-       The elaboration check warns that the enable register clocks the
-       engines, because it takes the clock gate as a black box. The enable
-       of ``yf_ham_sd`` still reaches about 30,000 register enables.
+     - The soft engines, the six stages of ``yf_ham_sd`` and the word delay
+       of the t=3 decoders run on clocks gated by their load enables
+       through ``yf_clk_gate``. The gated clocks have not been through
+       layout. ``make elab`` warns (about 18 times) that a register clocks
+       a block that reads registers of the same edge at every register
+       that drives a clock-gate enable, because it takes the clock gate as
+       an empty black box and does not see its latch. The register and
+       area figures of ``doc/staircase_decoder.rst`` section 5 predate the
+       stage gates.
    * - Soft engine tie rule
      - A change to the tie rule among equal best candidates never changes an
        output, so only an assertion checks it. Two planted faults in the
@@ -180,20 +177,34 @@ the same reason there.
        shown only by a testbench count of row counts in the 128 cycles
        after a flush. The expected drops and failed beats follow the host
        beats that were received, because the model has no timing of the
-       output FIFO. ``tb_yf_regs`` leaves the tile-row count ports of the
-       staircase at zero, so those counts are checked at the top level only.
+       output FIFO.
    * - Shorter CI runs
      - ``rx_clean`` runs four frames, so its check that a host beat position
        keeps its latency from frame to frame sees 631 of the 999 positions
        twice. ``rx_latency`` checks every position.
    * - Fixed-point loss
-     - Measured in full on the idealised schedule (``make ber``) and in
-       quick mode on the exact window schedule
-       (``make ber-window BER_ARGS=--quick``). The full exact-schedule study
-       has not been run.
-   * - Layout and equivalence
-     - ``make pnr`` does not exist yet. No layout or equivalence check has
-       been run.
+     - Measured in full on both schedules. On the window schedule the
+       fixed-point model reaches 1e-4 at 13.121 dB and the floating-point
+       model at 13.132 dB (``make ber-window``). The floating-point model
+       lets one block row in error leave without its fail flag at
+       13.15 dB, above its 1e-4 point (seed 2,315,000, lane 1, block row
+       732, one wrong bit whose back component passes its final check), so
+       ``make ber-window`` exits with 1. The case has not been analysed or
+       run on the RTL, and the fixed-point model left none.
+   * - Layout
+     - ``make pnr`` laid out ten units (``syn/README.rst`` section 9). Eight
+       meet every sign-off condition. ``yf_rxfrm_pilot`` misses setup at WC
+       by 41.6 ps on the path from ``i_window`` to ``o_los``, which has no
+       register and keeps 0.2 of the period as a unit alone, and
+       ``yf_rxfrm_words`` misses hold at BC by 93.1 ps, because every one of
+       its 5,635 output registers needs hold delay and the repair filled
+       the core. ``yf_rxfrm_corr``, ``yf_egress``, ``yf_ham_sd``,
+       ``yf_bch_hd_stc``, ``yf_brd_enc``, ``yf_stc_enc`` and the window parts
+       were not laid out, and the logic around the units (framer shell,
+       lane shell, windows, decoders, top) is laid out by no run. Hold
+       against inputs with a minimum delay of 0 from the clock source costs
+       about 50,000 delay cells in ``yf_siso`` and 80,000 in
+       ``yf_rxfrm_shift``. ``make pnr`` as one target has not been run.
    * - Mutants
      - 61 live rows, 30 in control logic. Eight are noted as equivalent,
        because the loop pass that each adds only writes past the end of an
@@ -224,3 +235,36 @@ the same reason there.
        are expected to need about 90 minutes, close to the limit. The tail
        of the mutants is the 11-minute equivalence proof of ``m061``, and
        Verilator lint of the top takes 5.6 GB.
+   * - Idle mode clock gates
+     - A gate of the idle mode closes 64 cycles after its mode, reset and
+       the stop of its direction have all ended. The 64 cycles are a margin
+       over the hand-over after a flush (5 cycles braided, 16 staircase),
+       not a derived figure, and the assertions check the ports of a gated
+       coder but not that it is empty inside when the gate closes.
+   * - Equivalence
+     - The routed netlists of the ten laid-out units and the synthesized
+       netlists of ``yf_regs``, ``yf_bch_hd_word``, ``yf_ingress``,
+       ``yf_txfrm``, ``yf_brd_enc`` and ``yf_stc_enc`` are proved equal to
+       their RTL, whose logic is unchanged in this release. ``yf_egress``
+       was proved before its FIFO and pacing changes, and not since. The proofs of units with a clock gate
+       run without the control rule, so glitches and crossings there are
+       unchecked, and the reference of ``yf_rxfrm_lock`` holds an unknown
+       value, so its proof takes unknown values as don't care. The
+       synthesized ``yf_siso`` gave no verdict in 499 s and was stopped.
+       ``yf_rxfrm``, the lane and the top have not been proved.
+   * - Gate-level runs
+     - Only the synthesized ``yf_stc_enc`` has run at gate level
+       (``make gatesim-unit``, passed from unknown values). The top was not
+       synthesized, so the whole netlist has not run. ``tb_top`` reads
+       seven internal nets of ``yf_top``, and the soft engine and BCH
+       testbenches read ``u_dut.LATENCY``, which a netlist need not keep.
+   * - Stall proofs
+     - The t=2 stall proof runs on GF(2^3), and the t=3 stall proof covers
+       ``yf_bch_hd_t3`` only. The delay line and syndrome registers of
+       ``yf_bch_hd_stc`` are checked under stalls by ``bch_hd_stc_stalls``
+       only. That three or four errors are flagged is proved but checked
+       in simulation by the test vectors only, not by assertions.
+   * - Unknown values in Verilator
+     - The top-level tests that run in the Verilator coverage build cannot
+       see unknown outputs. Only the tests kept in the simulator make that
+       check (``dv/tests/README.rst`` section 4).
