@@ -221,9 +221,17 @@ any codeword is corrected with the right mask and count, and that every
 pattern of four errors is flagged and leaves the word unchanged. GF(2^4) has
 cube roots of unity like GF(2^10), so the ``A = 0`` path is taken, and
 ``alpha^14`` is the one locator outside the word, as ``alpha^1022`` is for
-the staircase component. The proof is bounded at depth 10, which covers the
-reset cycle and the latency of six cycles with constant inputs, and holds
-``i_enable`` high. Stalls are covered by simulation only.
+the staircase component. The proof runs with the stage clock gates of the
+decoder and both clock phases, bounded at depth 22 (11 clock cycles), which
+covers the reset cycle and the latency of six cycles with constant inputs,
+and holds ``i_enable`` high.
+
+``formal/bch_t3_stall`` proves on the same instance that ``yf_bch_hd_t3``,
+with free stalls and free neighbouring words, gives every word the locators
+of its own error, or flags it, after four enabled cycles. It is bounded at
+depth 10, which covers the latency and five stalls. The delay line and
+syndrome registers of ``yf_bch_hd_stc`` are checked under stalls by
+``bch_hd_stc_stalls`` only.
 
 5. Area and timing
 ==================
