@@ -268,3 +268,15 @@ the same reason there.
      - The top-level tests that run in the Verilator coverage build cannot
        see unknown outputs. Only the tests kept in the simulator make that
        check (``dv/tests/README.rst`` section 4).
+   * - Proved properties without a simulation assertion
+     - The properties that need the sent codeword or the error weight
+       stand in the proof harnesses only: that every pattern of three
+       (t=2) or four (t=3) errors is flagged, and the corrections of a
+       watched word in the stall proofs. Their simulation forms are the
+       assertions named in ``doc/hard_decoder.rst`` section 4 and
+       ``doc/staircase_decoder.rst`` section 4, and the flagging is checked
+       by the test vectors. The watched-entry order of ``formal/fifo_order``
+       is checked in simulation by the scoreboard of ``fifo_random``, not by
+       an assertion, and about 30 immediate invariants of the
+       ``formal/stc_win`` harness, which give the timing state as functions
+       of the frame beat, have no simulation form.
