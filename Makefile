@@ -67,13 +67,16 @@ export YF_VERILATOR_JOBS                := $(VERILATOR_JOBS)
 # seeds as passed on the unchanged copy, because make test-sim has just
 # passed every test that a mutant row names, unless ONLY selected some tests.
 # The tests leave 6 GB free while they start runs, because Verilator lint
-# grows to about 5 GB beside them.
+# grows to about 5 GB beside them. The mutants start runs without looking at
+# memory, so they wait for the lint to end and run on half of the cores,
+# which leaves room for the Verilator coverage build beside them.
 CHECK_BESIDE      := lint elab formal schedule coverage
 CHECK_CHAIN       := test-sim mutants
 CHECK_ORDER       := lint test-sim coverage elab mutants formal schedule
 CHECK_DIR         := $(BUILD)/check
 CHECK_TEST_ARGS   ?= --memory-headroom-gb 6
-CHECK_MUTANT_ARGS ?= $(if $(ONLY),,--tested)
+CHECK_MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+CHECK_MUTANT_ARGS ?= $(if $(ONLY),,--tested) -j $(CHECK_MUTANT_JOBS)
 DRY_RUN           := $(findstring n,$(firstword -$(MAKEFLAGS)))
 
 # A dry run (make -n check) lists the commands of each target in turn.
@@ -101,6 +104,9 @@ check:
 	    echo "FAIL 0" > $(CHECK_DIR)/$$target.status; \
 	    echo "check: $$target FAIL, not run because make test-sim failed"; \
 	  else \
+	    if [[ $$target == mutants ]]; then \
+	      while [[ ! -f $(CHECK_DIR)/lint.status ]]; do sleep 10; done; \
+	    fi; \
 	    run_target $$target; \
 	  fi; \
 	done; \
