@@ -413,8 +413,17 @@ module yf_brd_win_lane
       end
     end
 
+    // The expected batch is registered rather than taken with $past of the
+    // combinational trip_next, which Verilator samples after the trip
+    // registers have moved.
+    logic [WIN_BATCHES-1:0] trip_next_r;
+
+    always_ff @(posedge i_clk) begin
+      trip_next_r <= trip_next;
+    end
+
     a_batch_trip_shift :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(trip_next) == trip_batch)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) trip_next_r == trip_batch)
     else $error("yf_brd_win_lane: stage %0d trip off its one-beat shift", t + 1);
 
     a_batch_copy :
