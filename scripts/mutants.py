@@ -414,6 +414,10 @@ equiv_induct
 equiv_status -assert
 """
 
+# The clock gate wrapper places the library cell under SYNTHESIS, and a read
+# that reaches it through the parameters of a box needs the cell's ports.
+CLOCK_GATE_CELL = "module ICGx1_ASAP7_75t_R (input CLK, input ENA, input SE, output GCLK); endmodule\n"
+
 RESIZE = re.compile(r"Resizing cell port \S+ from (\d+) bits to (\d+) bits")
 NAMING = re.compile(r"^ *attribute \\src .*\n|^module \\(gold|gate)$", re.M)
 
@@ -458,8 +462,10 @@ def prove_module(row, module):
 
     # both reads at once
     reads = {}
+    (work / "cells.sv").write_text(CLOCK_GATE_CELL)
     for side, root in (("gold", gold_root), ("gate", gate_root)):
         files = run_tests.expand_list(root / "rtl" / "yf_top.f", root, [], set())
+        files.append(str(work / "cells.sv"))
         others = {name for file in files for name in modules_in(Path(file))} - {module}
         (work / f"{side}.ys").write_text(EQUIVALENCE_READ.format(
             blackboxes=" ".join(f"--blackboxed-module {name}" for name in sorted(others)),
