@@ -136,19 +136,25 @@ the same reason there.
        lives about 60. Storing what a stage reads, which would cut the
        reads, widened the fields and needed more macros.
    * - Verilator build
-     - With the staircase decoder in the top, ``make test SIM=verilator``
-       built the top-level testbench in 1,086 s and 2.4 GB with two jobs
-       while the machine held a load average of 25 to 60, over the 15
-       minutes aimed at (``dv/tests/README.rst`` section 5). The braided
-       top took 872 s. The build was not timed on an idle machine, and
-       hierarchical blocks for the staircase engines did not shorten it.
+     - The coverage build of the top-level testbench took 773 s and 6.6 GB
+       with eight jobs in the run of ``make check`` of this release
+       (``make coverage``), within the 15 minutes and 12 GB aimed at, while
+       the lint, the simulator tests, the proofs and the schedule check ran
+       beside it.
    * - Coverage
-     - Measured in Verilator over the braided receive tests only, before
-       the staircase decoder was placed: 97.2 percent of lines and 93.4
-       percent of branches of ``yf_top``, with ``yf_stc_enc`` at 69 and 25
-       percent because those tests run no staircase traffic. The staircase
-       receive path has no coverage figure, and coverage is not part of
-       ``make check``.
+     - ``make coverage`` is part of ``make check`` and fails below 90
+       percent of the lines or branches of ``yf_top``. Over its 27 runs it
+       reads 96.5 percent of lines and 97.4 percent of branches, with
+       ``yf_stc_enc`` at 79.6 percent of its lines, ``yf_txfrm`` at 84.0
+       and ``yf_stc_dec`` at 88.1 (``dv/tests/README.rst`` section 6.2). 13
+       of the 63 cover-point bins are not hit: SD raised and cleared with
+       its interrupt cause, the braided correction of three errors, which
+       the t=2 code cannot make, a flush in beat 4 of a slot and in
+       staircase egress slots 6 and 7, the injector decades 1e-3 to 1e-5
+       and 1e-8, and a change to staircase mode while unlocked
+       (section 6.3). The bursts across a block row or a staircase block
+       boundary have no bin, and the refused bin of a hard decoder counts
+       every refusal, not only t+1 patterns.
    * - Engine enable fanout
      - The soft engines, the six stages of ``yf_ham_sd`` and the word delay
        of the t=3 decoders run on clocks gated by their load enables
@@ -206,35 +212,31 @@ the same reason there.
        about 50,000 delay cells in ``yf_siso`` and 80,000 in
        ``yf_rxfrm_shift``. ``make pnr`` as one target has not been run.
    * - Mutants
-     - 61 live rows, 30 in control logic. Eight are noted as equivalent,
-       because the loop pass that each adds only writes past the end of an
-       array, and ``make mutants`` proves each of them on the mutated
-       modules before anything is simulated. Where both copies elaborate to
-       the same netlist, source lines aside, that identity is the proof, and
-       otherwise the Yosys equivalence flow decides. ``m067`` lies in a
-       function of a package, and its note names the two window modules
-       that call it, which are both proved. Two rows are waived: ``m022``,
-       whose register is always loaded before it is read, and ``m060``,
-       whose extra generate pass assigns past the end of two vectors, which
-       the equivalence flow cannot read. ``m065`` left the table with the
-       frame-end guard of the staircase tile-row completion that held its
-       line. It survived every test, and the guard never decides, because
-       the 2,584 pad bits after tile row 255 start on a ring boundary and
-       never complete a tile row, so it was removed and an assertion now
-       checks that no tile row completes past the end of a frame.
+     - 73 live rows, 34 in control logic. In the run of ``make check`` of
+       this release 60 were killed, 11 proved equivalent and 2 waived
+       (``make mutants``, 1,169 s). Rows prove equivalent on the mutated
+       modules before anything is simulated, by netlist identity where
+       both copies elaborate the same and otherwise by the Yosys
+       equivalence flow. ``m067`` lies in a function of a package, and its
+       note names the two window modules that call it, which are both
+       proved. The two waived rows are ``m022``, whose register is always
+       loaded before it is read, and ``m060``, whose extra generate pass
+       assigns past the end of two vectors, which the equivalence flow
+       cannot read. ``m023``, ``m025``, ``m063`` and ``m068`` left the table
+       with their lines in the egress and window timing changes. ``m080``
+       writes ones into the spare staircase columns 510 and 511, which no
+       read uses, and is killed by the assertion that these columns are
+       written as zeros.
    * - CI run time
-     - ``make check`` must end within 30 minutes on 8 cores and within
-       100 minutes on 2. The run of this release on a clean clone passed
-       every target in 2,457 s under ``taskset -c 2-7`` (six cores) while a
-       second run held the other two cores, so the 8-core figure is not
-       measured on its own and this one is over the 30 minutes. The 2-core
-       run at an earlier commit, on a machine loaded by other jobs, took
-       6,211 s, over the 100 minutes, and lost its lint to the
-       out-of-memory killer (``dv/tests/README.rst`` section 7). The tests
-       of this release take about 7,000 s of CPU time, so two free cores
-       are expected to need about 90 minutes, close to the limit. The tail
-       of the mutants is the 11-minute equivalence proof of ``m061``, and
-       Verilator lint of the top takes 5.6 GB.
+     - ``make check`` through ``.ci/run`` on a clean clone with an empty
+       ``HOME`` passed in 2,012 s on 8 cores (lint 829 s, test-sim 667 s,
+       coverage 1,689 s, mutants 1,169 s after test-sim and lint, formal
+       698 s, schedule 714 s, elab 156 s), over the 30 minutes aimed at.
+       The 2-core time has not been measured. The top-level tests now run
+       once, in the coverage build, and the mutants wait for the lint and
+       run on half of the cores, because they start runs without looking
+       at memory and the first run of this release lost its lint to the
+       out-of-memory killer.
    * - Idle mode clock gates
      - A gate of the idle mode closes 64 cycles after its mode, reset and
        the stop of its direction have all ended. The 64 cycles are a margin
@@ -246,9 +248,10 @@ the same reason there.
        netlists of ``yf_regs``, ``yf_bch_hd_word``, ``yf_ingress``,
        ``yf_txfrm``, ``yf_brd_enc`` and ``yf_stc_enc`` are proved equal to
        their RTL, whose logic is unchanged in this release. ``yf_egress``
-       was proved before its FIFO and pacing changes, and not since. The proofs of units with a clock gate
-       run without the control rule, so glitches and crossings there are
-       unchecked, and the reference of ``yf_rxfrm_lock`` holds an unknown
+       was proved before its FIFO and pacing changes, and not since. The
+       proofs of units with a clock gate run without the control rule, so
+       glitches and crossings there are unchecked, and the reference of
+       ``yf_rxfrm_lock`` holds an unknown
        value, so its proof takes unknown values as don't care. The
        synthesized ``yf_siso`` gave no verdict in 499 s and was stopped.
        ``yf_rxfrm``, the lane and the top have not been proved.
