@@ -114,6 +114,8 @@ class Core:
         self.hard = np.zeros((lanes, positions), dtype=np.uint8)
         self.final = np.zeros((lanes, positions), dtype=np.uint8)
         self.fail = np.zeros((lanes, SPAN + rows), dtype=bool)
+        self.last_words = np.zeros((lanes, SPAN + rows, B, ebch.N), dtype=np.uint8)
+        self.last_passed = np.zeros((lanes, SPAN + rows, B), dtype=bool)
         self.pending = {}
         self.next_slot = 0
 
@@ -285,6 +287,10 @@ class Core:
                     self._post(slot + self.hard_visible, "HD", front, front_values,
                                changed[:, :, keep].reshape(self.lanes, -1), stage, slot)
             else:
+                # last decode of every component, kept for the study of unflagged rows
+                self.last_words[:, SPAN + row] = result
+                self.last_passed[:, SPAN + row] = ok[position]
+
                 back = index[:, N:].reshape(-1)
                 self._post(slot + self.hard_visible, "HD", back,
                            result[:, :, N:].reshape(self.lanes, -1),
