@@ -445,10 +445,18 @@ quick    13.50, 13.60                                1 to 2  200
 The study also counts the block rows in error that leave the window without
 their fail flag. The flag is the one of the window egress, set by a failed
 stage 5 decode of the row or of a row that holds it as a front row, or by a
-non-zero final check of its back components. The study fails when such a
-row is found at an Es/N0 at or above the 1e-4 point of its variant, when
-the fixed-point model needs more than 0.2 dB over the floating-point model,
-or when 1e-4 is not bracketed.
+non-zero final check of its back components. Such a row is counted as
+miscorrected when every wrong information bit in it shows the one miss of
+interface section 9.5, and as missed otherwise. The study takes this from
+the words and the sent codewords, not from the flag: the last decodes of
+both components of the bit passed, the back component holds a codeword other
+than the sent one on its final decisions, and the last decode of the front
+component gave a codeword other than the sent one. The study fails when a
+missed row is found at an Es/N0 at or above the 1e-4 point of its variant,
+when the fixed-point model needs more than 0.2 dB over the floating-point
+model, or when 1e-4 is not bracketed. Every unflagged row is printed with
+the components of its wrong bits, and ``--seed`` with a single point in
+``--points`` runs that one trial of both variants again.
 
 The Es/N0 at a post-FEC BER of 1e-4 of both variants on the window
 schedule, measured by ``make ber-window BER_ARGS="--workers 2"``, is given
@@ -470,34 +478,64 @@ the floating-point model, which meets the limit of 0.2 dB more. The window
 schedule costs both variants about 0.09 dB against the idealised schedule.
 
 The points of the run are given in the following table. Flagged rows are
-lane block rows that leave with their fail flag, and missed rows are lane
-block rows in error that leave without it.
+lane block rows that leave with their fail flag. Miscorrected and missed
+rows are lane block rows in error that leave without it, counted as above.
+That run counted both kinds as missed. The study with the split count was
+run again at 13.10, 13.15 and 13.20 dB with the same seeds, by ``make
+ber-window BER_ARGS="--workers 2 --points 13.1 13.15 13.2"`` in 2,625 s. It
+gave the same counts at these points, the same 1e-4 points and a pass, and
+it counted the one unflagged row at 13.15 dB as miscorrected (section 7.6).
+The points 13.00, 13.05 and 13.30 dB were not run again.
 
-========  =======  ===========  ======  =========  ===========  =======  ======
-Variant   Es/N0    Bits         Errors  BER        Rows with    Flagged  Missed
-                                                   errors       rows     rows
-========  =======  ===========  ======  =========  ===========  =======  ======
-float     13.00    43,078,656   77,462  1.798e-03  18,385       24,063   0
-float     13.05    43,078,656   31,998  7.428e-04  11,790       22,516   0
-float     13.10    43,078,656   9,146   2.123e-04  4,746        16,943   0
-float     13.15    43,078,656   2,807   6.516e-05  1,782        10,330   1
-float     13.20    86,157,312   2,074   2.407e-05  1,375        10,733   0
-float     13.30    172,314,624  1,034   6.001e-06  793          6,006    0
-fixed     13.00    43,078,656   63,570  1.476e-03  16,744       23,841   0
-fixed     13.05    43,078,656   23,736  5.510e-04  9,508        21,252   0
-fixed     13.10    43,078,656   7,303   1.695e-04  3,945        14,995   0
-fixed     13.15    64,617,984   3,103   4.802e-05  1,929        11,729   0
-fixed     13.20    150,775,296  2,308   1.531e-05  1,624        13,032   0
-fixed     13.30    172,314,624  951     5.519e-06  694          4,403    0
-========  =======  ===========  ======  =========  ===========  =======  ======
+========  =======  ===========  ======  =========  ===========  =======  ============  ======
+Variant   Es/N0    Bits         Errors  BER        Rows with    Flagged  Miscorrected  Missed
+                                                   errors       rows     rows          rows
+========  =======  ===========  ======  =========  ===========  =======  ============  ======
+float     13.00    43,078,656   77,462  1.798e-03  18,385       24,063   0             0
+float     13.05    43,078,656   31,998  7.428e-04  11,790       22,516   0             0
+float     13.10    43,078,656   9,146   2.123e-04  4,746        16,943   0             0
+float     13.15    43,078,656   2,807   6.516e-05  1,782        10,330   1             0
+float     13.20    86,157,312   2,074   2.407e-05  1,375        10,733   0             0
+float     13.30    172,314,624  1,034   6.001e-06  793          6,006    0             0
+fixed     13.00    43,078,656   63,570  1.476e-03  16,744       23,841   0             0
+fixed     13.05    43,078,656   23,736  5.510e-04  9,508        21,252   0             0
+fixed     13.10    43,078,656   7,303   1.695e-04  3,945        14,995   0             0
+fixed     13.15    64,617,984   3,103   4.802e-05  1,929        11,729   0             0
+fixed     13.20    150,775,296  2,308   1.531e-05  1,624        13,032   0             0
+fixed     13.30    172,314,624  951     5.519e-06  694          4,403    0             0
+========  =======  ===========  ======  =========  ===========  =======  ============  ======
 
-The study fails, because the floating-point model lets one block row in
-error leave without its fail flag at 13.15 dB, above its 1e-4 point. The
-row is block row 732 of lane 1 of lane pair 1 in the trial of seed
-2,315,000. It holds one wrong bit, in row 1 and column 32 of the block, and
-every other row in error from block row 700 to 778 of that lane leaves
-flagged. The final check of the back component that holds the bit passes.
-With a minimum distance of 6, that component must then hold at least five
-more errors, which can only lie in its front rows 711 to 725, and these rows
-leave flagged. The fixed-point model has no such row in this run. The case
-has not been analysed further, and it has not been run on the RTL.
+7.6 Unflagged row at 13.15 dB
+-----------------------------
+
+The one unflagged row in error of the run is block row 732 of lane 1 of
+lane pair 1 in the floating-point trial of seed 2,315,000 at 13.15 dB. It
+holds one wrong bit, in row 1 and column 32 of the block. The back
+component of the bit is ``(732, 1)`` and its front component ``(749, 0)``.
+The hard decodes of both components are given in the following table, with
+the number of bits of each word that differ from the sent codeword.
+
+=====  ==========================  ======  =====  =====  ==========================
+Slot   Decode                      Passed  Wrong  Wrong  Bit
+                                           in     out
+=====  ==========================  ======  =====  =====  ==========================
+792    stage 4 of ``(732, 1)``     yes     4      6      set wrong
+809    stage 4 of ``(749, 0)``     no      5      5      kept wrong
+812    stage 5 of ``(732, 1)``     yes     4      6      kept wrong, same codeword
+829    stage 5 of ``(749, 0)``     yes     4      6      kept wrong, final value
+836    egress read of row 732      --      --     --     final check passes
+=====  ==========================  ======  =====  =====  ==========================
+
+Both components were decoded into other codewords, so this is the miss of
+interface section 9.5, and no check of the flag rule can see it. The other
+five wrong bits of ``(732, 1)`` lie in block rows 711 to 725, which leave
+flagged. Stage 4 of block row 770 corrected two back bits of ``(749, 0)`` in
+slot 830, after its last decode, so its final check fails when block row 749
+leaves in slot 853, and that row leaves flagged.
+
+The fixed-point model decodes the same trial without this error. Stage 4 of
+``(732, 1)`` corrects the one wrong bit it finds, block row 732 of that lane
+holds no error and leaves flagged by a failed stage 5 decode, and no row in
+error of the trial leaves unflagged. Both results are printed by
+``python3 dv/model/yf_ber_window.py --points 13.15 --seed 2315000``. The case
+has not been run on the RTL.

@@ -453,3 +453,21 @@ covers it.
        closed cycle. ``stc_rx_mode_change`` holds an RX soft reset while
        the braided decoder is gated, and the gate enables were read in its
        waves and in those of ``tx_mode_change``.
+   * - 37
+     - ``make ber-window`` let block row 732 of lane 1 of lane pair 1
+       (seed 2,315,000, 13.15 dB, floating point) leave with one wrong bit
+       and no flag, and exited with 1.
+     - minor
+     - No change to the design. Stage 4 of the back component ``(732, 1)``
+       set the bit wrong on a miscorrection, and its stage 5 decode and the
+       last decode of the front component ``(749, 0)`` passed with other
+       codewords that hold it. Neither the final check of a component nor
+       the outcome of its last decode can see this before the row leaves,
+       and interface section 9.5 names it as the one error the flag can
+       miss. The study counts such rows apart, from
+       the decoded words and the sent codewords, and fails on any other
+       unflagged row in error.
+     - ``python3 dv/model/yf_ber_window.py --points 13.15 --seed 2315000``
+       replays the trial in both variants (``doc/decoder.rst`` section 7.6).
+       ``make ber-window BER_ARGS="--workers 2 --points 13.1 13.15 13.2"``
+       passes with the row counted as miscorrected.

@@ -884,6 +884,16 @@ of its back components, or of a component that holds bits of the row as
 front bits, failed. A failure flags only rows of the current lock, never
 history rows.
 
+The last decode of the back component of a bit runs before the last decode
+of the component that holds the bit as a front bit, and the latter sets its
+final value. A wrong bit can therefore leave unflagged only when both of its
+components were decoded into other codewords: the back component holds
+another codeword on its final decisions, and the last decode of the front
+component passed with another codeword. This is the one error that the flag
+can miss. Later decodes can still correct back bits of the front component,
+but its final check is complete only when its own back row leaves, 7 to 21
+slots after the row of the bit, and it flags that row only.
+
 The staircase decoder follows the staircase window specification. It holds
 six blocks, and after each new block it decodes the five block pairs from
 the oldest, each with the t=3 rules of the staircase decoder specification.

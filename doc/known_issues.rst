@@ -191,12 +191,24 @@ the same reason there.
    * - Fixed-point loss
      - Measured in full on both schedules. On the window schedule the
        fixed-point model reaches 1e-4 at 13.121 dB and the floating-point
-       model at 13.132 dB (``make ber-window``). The floating-point model
-       lets one block row in error leave without its fail flag at
-       13.15 dB, above its 1e-4 point (seed 2,315,000, lane 1, block row
-       732, one wrong bit whose back component passes its final check), so
-       ``make ber-window`` exits with 1. The case has not been analysed or
-       run on the RTL, and the fixed-point model left none.
+       model at 13.132 dB (``make ber-window``). The study with the split
+       count of unflagged rows passes, but it was run again at 13.10, 13.15
+       and 13.20 dB only.
+   * - Braided rows in error without a flag
+     - A wrong bit whose two components were both decoded into other
+       codewords leaves without a flag (interface section 9.5).
+       ``make ber-window`` found one such block row at 13.15 dB in the
+       floating-point model (seed 2,315,000, lane pair 1, lane 1, block
+       row 732) and counts such rows apart (``doc/decoder.rst`` section
+       7.6). The fixed-point model left none, and the case has not been run
+       on the RTL. In that case stage 4 of block row 770 corrected back bits
+       of the front component in the slot after its last decode, before
+       row 732 left. A rule that flags the front rows of a component when a
+       later decode changes one of its bits would have flagged the row, but
+       it sees only changes that land before those rows leave. A probe of
+       it on that one trial, outside the study, flagged the row and raised
+       the flagged rows by about 10 percent in both variants. The rule is
+       not specified.
    * - Layout
      - ``make pnr`` laid out ten units (``syn/README.rst`` section 9). Eight
        meet every sign-off condition. ``yf_rxfrm_pilot`` misses setup at WC
