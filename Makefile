@@ -56,22 +56,30 @@ export YF_VERILATOR_JOBS                := $(VERILATOR_JOBS)
 # =============================================================================
 # Full check
 # =============================================================================
-# Lint, elaboration, proofs and the schedule check run beside the tests, and
-# the mutants follow the tests because both use every core. The first seeds
-# of make test are split between make coverage, which runs most top-level
-# tests in the Verilator coverage build beside the others, and make test-sim,
-# which runs the rest in the simulator. Each target writes its own log under
+# The targets run in lanes, each lane one target after another, and the lanes
+# side by side. On 6 cores or more every target has a lane of its own, apart
+# from the mutants, which follow make test-sim. On fewer cores two lanes keep
+# both cores busy without five targets holding memory at once, and each lane
+# ends with a target that runs on every core. Every target gets JOBS, which
+# is the number of cores found. Each target writes its own log under
 # build/check/, which is printed whole once all have ended, so that their
-# output never interleaves. The mutants are not run when make test-sim
-# fails, and that counts as a failure of the mutants. They take the first
-# seeds as passed on the unchanged copy, because make test-sim has just
-# passed every test that a mutant row names, unless ONLY selected some tests.
-# The tests leave 6 GB free while they start runs, because Verilator lint
-# grows to about 5 GB beside them. The mutants start runs without looking at
-# memory, so they wait for the lint to end and run on half of the cores,
-# which leaves room for the Verilator coverage build beside them.
-CHECK_BESIDE      := lint elab formal schedule coverage
-CHECK_CHAIN       := test-sim mutants
+# output never interleaves. The first seeds of make test are split between
+# make coverage, which runs most top-level tests in the Verilator coverage
+# build, and make test-sim, which runs the rest in the simulator.
+# The mutants are not run when make test-sim fails, and that counts as a
+# failure of the mutants. They take the first seeds as passed on the
+# unchanged copy, because make test-sim has just passed every test that a
+# mutant row names, unless ONLY selected some tests. The tests leave 6 GB
+# free while they start runs, because Verilator lint grows to about 5 GB
+# beside them. The mutants start runs without looking at memory, so they
+# wait for the lint to end.
+CHECK_WIDE        := $(shell (( $(JOBS) >= 6 )) && echo yes)
+ifeq ($(CHECK_WIDE),yes)
+CHECK_LANES       ?= test-sim,mutants coverage lint elab formal schedule
+else
+CHECK_LANES       ?= test-sim,mutants lint,schedule,elab,formal,coverage
+endif
+comma             := ,
 CHECK_ORDER       := lint test-sim coverage elab mutants formal schedule
 CHECK_DIR         := $(BUILD)/check
 CHECK_TEST_ARGS   ?= --memory-headroom-gb 6
@@ -79,10 +87,14 @@ CHECK_MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 CHECK_MUTANT_ARGS ?= $(if $(ONLY),,--tested) -j $(CHECK_MUTANT_JOBS)
 DRY_RUN           := $(findstring n,$(firstword -$(MAKEFLAGS)))
 
+ifneq ($(sort $(CHECK_ORDER)),$(sort $(subst $(comma), ,$(CHECK_LANES))))
+$(error CHECK_LANES must hold each of $(CHECK_ORDER) once)
+endif
+
 # A dry run (make -n check) lists the commands of each target in turn.
 ifneq ($(DRY_RUN),)
 check:
-	@echo "check: $(CHECK_BESIDE) beside $(CHECK_CHAIN) in turn, logs in $(CHECK_DIR)/"
+	@echo "check: lanes $(CHECK_LANES) on $(JOBS) cores, logs in $(CHECK_DIR)/"
 	@for target in $(CHECK_ORDER); do \
 	  echo "==== make $$target"; $(MAKE) --no-print-directory $$target; done
 else
@@ -96,20 +108,24 @@ check:
 	  echo "$$result $$((SECONDS - start))" > $(CHECK_DIR)/$$target.status; \
 	  echo "check: $$target $$result after $$((SECONDS - start)) s"; \
 	}; \
-	started=$$SECONDS; \
-	for target in $(CHECK_BESIDE); do run_target $$target & done; \
-	for target in $(CHECK_CHAIN); do \
-	  if [[ -f $(CHECK_DIR)/test-sim.status && $$(cut -d' ' -f1 $(CHECK_DIR)/test-sim.status) != PASS ]]; then \
-	    echo "not run because make test-sim failed" > $(CHECK_DIR)/$$target.log; \
-	    echo "FAIL 0" > $(CHECK_DIR)/$$target.status; \
-	    echo "check: $$target FAIL, not run because make test-sim failed"; \
-	  else \
+	run_lane() { \
+	  for target in $${1//,/ }; do \
 	    if [[ $$target == mutants ]]; then \
-	      while [[ ! -f $(CHECK_DIR)/lint.status ]]; do sleep 10; done; \
+	      while [[ ! -f $(CHECK_DIR)/test-sim.status || ! -f $(CHECK_DIR)/lint.status ]]; do \
+	        sleep 10; done; \
+	      if [[ $$(cut -d' ' -f1 $(CHECK_DIR)/test-sim.status) != PASS ]]; then \
+	        echo "not run because make test-sim failed" > $(CHECK_DIR)/$$target.log; \
+	        echo "FAIL 0" > $(CHECK_DIR)/$$target.status; \
+	        echo "check: $$target FAIL, not run because make test-sim failed"; \
+	        continue; \
+	      fi; \
 	    fi; \
 	    run_target $$target; \
-	  fi; \
-	done; \
+	  done; \
+	}; \
+	echo "check: lanes $(CHECK_LANES) on $(JOBS) cores"; \
+	started=$$SECONDS; \
+	for lane in $(CHECK_LANES); do run_lane $$lane & done; \
 	wait; \
 	failed=0; \
 	for target in $(CHECK_ORDER); do \
