@@ -347,15 +347,23 @@ class Lock:
 # =============================================================================
 # Checks
 # =============================================================================
+class Caught(Exception):
+    pass
+
+
 class Result:
-    def __init__(self):
+    def __init__(self, first_only=False):
         self.errors = defaultdict(list)
         self.counts = {}
+        self.first_only = first_only
 
     def fail(self, check, text):
         if len(self.errors[check]) < 4:
             self.errors[check].append(text)
         self.counts[f"{check} failures"] = self.counts.get(f"{check} failures", 0) + 1
+        # a deliberate fault needs only its first failure
+        if self.first_only:
+            raise Caught
 
     def count(self, name, value=1):
         self.counts[name] = self.counts.get(name, 0) + value
@@ -735,10 +743,18 @@ def latency(schedule, lock):
 # =============================================================================
 # Run
 # =============================================================================
-def run(schedule, frames, flush_block, flush_phases, gap, relock_blocks=BLOCKS_PER_FRAME):
+def run(schedule, frames, flush_block, flush_phases, gap, relock_blocks=BLOCKS_PER_FRAME,
+        first_only=False):
     """One lock per flush phase, each flushed in period frames * 8 + flush_block - 1
     and relocked gap beats later, then a last lock of relock_blocks blocks."""
-    result = Result()
+    result = Result(first_only)
+    try:
+        return checked_run(schedule, frames, flush_block, flush_phases, gap, relock_blocks, result)
+    except Caught:
+        return result, []
+
+
+def checked_run(schedule, frames, flush_block, flush_phases, gap, relock_blocks, result):
     blocks = frames * BLOCKS_PER_FRAME
     check_periods(schedule, result)
     check_coverage(schedule, result)
@@ -851,7 +867,8 @@ def print_egress_table(schedule):
 
 def run_fault(job):
     mutant, args = job
-    result, _ = run(mutant, 1, 1, args.flush_phase[-1:], args.gap, relock_blocks=7)
+    result, _ = run(mutant, 1, 1, args.flush_phase[-1:], args.gap, relock_blocks=7,
+                    first_only=True)
     return list(result.errors)
 
 

@@ -15,6 +15,7 @@ import bisect
 import dataclasses
 import functools
 import math
+import multiprocessing
 import sys
 from collections import defaultdict
 
@@ -39,6 +40,7 @@ MACRO = "fakeram7_64x256"
 MACRO_WORDS = 64
 MACRO_AREA = 1517.411
 LANES = 2
+WORKERS = 2
 
 # macros per bank and register arrays
 WIDTH = {"L": 5, "BE": 5, "FE": 5, "D": 1, "G": 1}
@@ -343,15 +345,23 @@ def generate(schedule, epoch, frame_start, slots, cut_beat):
 # =============================================================================
 # Checks
 # =============================================================================
+class Caught(Exception):
+    pass
+
+
 class Result:
-    def __init__(self):
+    def __init__(self, first_only=False):
         self.errors = defaultdict(list)
         self.counts = {}
+        self.first_only = first_only
 
     def fail(self, check, text):
         if len(self.errors[check]) < 5:
             self.errors[check].append(text)
         self.counts[f"{check} failures"] = self.counts.get(f"{check} failures", 0) + 1
+        # a deliberate fault needs only its first failure
+        if self.first_only:
+            raise Caught
 
     def count(self, name, value=1):
         self.counts[name] = self.counts.get(name, 0) + value
@@ -863,8 +873,8 @@ def latency(schedule):
 # =============================================================================
 # Run
 # =============================================================================
-def run(schedule, frames, flush_phase, gap):
-    result = Result()
+def run(schedule, frames, flush_phase, gap, first_only=False):
+    result = Result(first_only)
     slots = frames * FRAME_ROWS + 300
     flush_beat = frames * FRAME_BEATS + flush_phase
     first, first_zero, cancelled = generate(schedule, 0, 0, slots, flush_beat)
@@ -881,16 +891,19 @@ def run(schedule, frames, flush_phase, gap):
         bounds = starts[access.epoch]
         return bounds[next_slot(bounds, access.beat)]
 
-    check_conflicts(schedule, accesses, starts_of, result)
-    tags = simulate(schedule, accesses, result)
-    log = rule_log(accesses)
-    check_visibility(schedule, accesses, substituted, tags, log, result)
-    check_conversion(schedule, accesses, log, result)
-    table = check_pairs(schedule, accesses, log, result)
-    check_within_stage(accesses, log, result)
-    check_rings(accesses, result)
-    check_pipeline(schedule, accesses, starts, result)
-    check_registers(schedule, accesses, starts, result)
+    try:
+        check_conflicts(schedule, accesses, starts_of, result)
+        tags = simulate(schedule, accesses, result)
+        log = rule_log(accesses)
+        check_visibility(schedule, accesses, substituted, tags, log, result)
+        check_conversion(schedule, accesses, log, result)
+        table = check_pairs(schedule, accesses, log, result)
+        check_within_stage(accesses, log, result)
+        check_rings(accesses, result)
+        check_pipeline(schedule, accesses, starts, result)
+        check_registers(schedule, accesses, starts, result)
+    except Caught:
+        return result, None, None, None
     window = (120, frames * FRAME_ROWS)
     return result, table, storage(schedule, accesses, starts, window), \
         busiest(accesses, starts, window)
@@ -973,6 +986,12 @@ def mutants():
     }
 
 
+def run_fault(job):
+    mutant, args = job
+    result, _, _, _ = run(mutant, 3, args.flush_phase, args.gap, first_only=True)
+    return list(result.errors)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--frames", type=int, default=4, help="whole frames per lock")
@@ -998,13 +1017,14 @@ def main():
     passed = result.passed
 
     if args.self_test:
-        for name, change in mutants().items():
-            mutant = dataclasses.replace(schedule, **change)
-            mutant_result, _, _, _ = run(mutant, 3, args.flush_phase, args.gap)
-            caught = not mutant_result.passed
-            kinds = ", ".join(sorted(mutant_result.errors)) or "nothing"
-            print(f"deliberate fault '{name}': {'caught' if caught else 'MISSED'} ({kinds})")
-            passed = passed and caught
+        faults = mutants()
+        jobs = [(dataclasses.replace(schedule, **change), args) for change in faults.values()]
+        with multiprocessing.Pool(WORKERS) as pool:
+            outcomes = pool.map(run_fault, jobs)
+        for name, errors in zip(faults, outcomes):
+            kinds = ", ".join(sorted(errors)) or "nothing"
+            print(f"deliberate fault '{name}': {'caught' if errors else 'MISSED'} ({kinds})")
+            passed = passed and bool(errors)
 
     print("result:", "PASS" if passed else "FAIL")
     return 0 if passed else 1
