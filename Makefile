@@ -276,23 +276,51 @@ ber-stc:
 # =============================================================================
 # Formal proofs
 # =============================================================================
-# Every job must end with PASS, and a tree without proofs is an error.
+# Every task of every proof runs as a job of its own, up to JOBS at once, and
+# must end with PASS. The longest proofs (FORMAL_FIRST) start first, so that
+# the short ones fill the other jobs beside them. A tree without proofs is an
+# error.
+FORMAL_FIRST := stc_win brd_win_rings bch_t2_stall
+
 formal:
 	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
-	@shopt -s nullglob; jobs=(formal/*/*.sby); \
-	if (( $${#jobs[@]} == 0 )); then echo "formal: FAILED, no proofs found"; exit 1; fi; \
-	failed=0; \
-	for job in "$${jobs[@]}"; do \
-	  name=$$(basename $$(dirname $$job))_$$(basename $$job .sby); \
-	  mkdir -p $(BUILD)/formal; rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$${name}_*; \
-	  log=$(BUILD)/formal/$$name.log; \
-	  echo "formal: $$job"; \
-	  if (cd $$(dirname $$job) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name \
-	         $$(basename $$job)) > $$log 2>&1 \
+	@shopt -s nullglob; files=(); \
+	for file in $(foreach proof,$(FORMAL_FIRST),formal/$(proof)/*.sby) formal/*/*.sby; do \
+	  [[ " $${files[*]} " == *" $$file "* ]] || files+=("$$file"); \
+	done; \
+	if (( $${#files[@]} == 0 )); then echo "formal: FAILED, no proofs found"; exit 1; fi; \
+	mkdir -p $(BUILD)/formal; jobs=(); \
+	for file in "$${files[@]}"; do \
+	  name=$$(basename $$(dirname $$file))_$$(basename $$file .sby); \
+	  rm -rf $(BUILD)/formal/$$name $(BUILD)/formal/$${name}_*; \
+	  tasks=$$(cd $$(dirname $$file) && sby --dumptasks $$(basename $$file)); \
+	  if [[ -z $$tasks ]]; then jobs+=("$$file:"); fi; \
+	  for task in $$tasks; do jobs+=("$$file:$$task"); done; \
+	done; \
+	prove() { \
+	  local file=$${1%%:*} task=$${1#*:} name log; \
+	  name=$$(basename $$(dirname $$file))_$$(basename $$file .sby); \
+	  log=$(BUILD)/formal/$$name$${task:+_$$task}.log; \
+	  if (cd $$(dirname $$file) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name \
+	        $$(basename $$file) $$task) > $$log 2>&1 \
 	     && grep -q 'DONE (PASS' $$log && ! grep -E 'DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)' $$log; then \
-	    echo "PASS  $$job"; \
+	    echo "PASS" > $$log.status; \
 	  else \
-	    tail -20 $$log; echo "FAIL  $$job ($$log)"; failed=$$((failed + 1)); \
+	    echo "FAIL" > $$log.status; \
+	  fi; \
+	}; \
+	for job in "$${jobs[@]}"; do \
+	  while (( $$(jobs -rp | wc -l) >= $(JOBS) )); do wait -n || true; done; \
+	  echo "formal: $${job%:}"; prove "$$job" & \
+	done; \
+	wait; failed=0; \
+	for job in "$${jobs[@]}"; do \
+	  file=$${job%%:*} task=$${job#*:}; \
+	  log=$(BUILD)/formal/$$(basename $$(dirname $$file))_$$(basename $$file .sby)$${task:+_$$task}.log; \
+	  if [[ $$(cat $$log.status 2> /dev/null) == PASS ]]; then \
+	    echo "PASS  $${job%:}  $$(grep -o 'Elapsed clock time.*' $$log | tail -1)"; \
+	  else \
+	    tail -20 $$log; echo "FAIL  $${job%:} ($$log)"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "$$(( $${#jobs[@]} - failed )) passed, $$failed failed"; \
