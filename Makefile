@@ -43,13 +43,17 @@ include tools/gatesim.mk
 # are hierarchical blocks (dv/tb/yf_sim.vlt) only in the testbenches of the
 # decoder and the top, because a unit testbench that reads a parameter inside
 # its engine cannot be built with them.
+# VERILATOR_MAKE adds variables to the make of a build, for example
+# VERILATOR_MAKE=OPT_FAST=-O1 for the optimisation of the C++ compile.
 VERILATOR_JOBS ?= $(JOBS)
+VERILATOR_MAKE ?=
 VERILATOR_HIER := --hierarchical {root}/dv/tb/yf_sim.vlt
 
 export YF_VERILATOR_FLAGS               := --output-split-cfuncs 1000
 export YF_VERILATOR_FLAGS_tb_top        := $(VERILATOR_HIER)
 export YF_VERILATOR_FLAGS_tb_yf_brd_dec := $(VERILATOR_HIER)
 export YF_VERILATOR_JOBS                := $(VERILATOR_JOBS)
+export YF_VERILATOR_MAKE                := $(VERILATOR_MAKE)
 
 .PHONY: check lint test regress coverage test-sim elab mutants formal schedule ber ber-window synth clean
 

@@ -33,8 +33,8 @@ FAIL_PATTERNS = [
 # generated make file of hierarchical blocks verilates each block twice at once.
 VERILATOR_BUILD = ("verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style "
                    "--top-module {top} -f files.f -Mdir obj -o simv {flags} && "
-                   "if [ -f obj/V{top}_hier.mk ]; then make -j {jobs} -C obj -f V{top}_hier.mk "
-                   "hier_build; else make -j {jobs} -C obj -f V{top}.mk; fi")
+                   "if [ -f obj/V{top}_hier.mk ]; then make -j {jobs} -C obj -f V{top}_hier.mk {make} "
+                   "hier_build; else make -j {jobs} -C obj -f V{top}.mk {make}; fi")
 VERILATOR_RANDOM_BUILD = " --x-assign unique --x-initial unique"
 VERILATOR_RANDOM_RUN = ["+verilator+rand+reset+2"]
 HISTORY = "durations.json"
@@ -311,6 +311,7 @@ class Runner:
         (build_dir / "files.f").write_text("".join(word + "\n" for word in sources))
         command = VERILATOR_BUILD.format(
             top=test["top"], jobs=os.environ.get("YF_VERILATOR_JOBS", getattr(self.options, "jobs", 1)),
+            make=os.environ.get("YF_VERILATOR_MAKE", ""),
             flags=flags + (VERILATOR_RANDOM_BUILD if random_init else ""))
         started = time.monotonic()
         entry["result"] = ("no build", build_dir / "build.log", None, 0, 0.0)
