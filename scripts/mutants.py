@@ -27,7 +27,8 @@ HEADER = ("# Deliberate test bugs. Each row is a one-line fault that scripts/mut
           "applies to a copy of the sources under build/mutants/<id>/; the product is "
           "never changed.\n")
 MAX_WAIVERS = 2
-PROOF_TIMEOUT = 1200.0
+PROOF_CPU = 300.0
+PROOF_WALL = 1800.0
 
 # words that mark control logic: counters, state, handshakes and enables
 CONTROL = re.compile(
@@ -328,12 +329,15 @@ class Mutant:
         self.results = []
         self.outcome = None if test else ("error", f"no test {row['test']}")
         self.proof = ""
+        self.started = None
+        self.cpu = 0.0
 
     def prepare(self):
         """Copies the tree and applies the fault, once."""
         with self.lock:
             if not self.prepared:
                 self.prepared = True
+                self.started = time.monotonic()
                 copy_tree(self.root)
                 path = self.root / self.row["file"]
                 lines = path.read_text().splitlines(keepends=True) if path.is_file() else []
@@ -353,6 +357,7 @@ class Mutant:
         if self.outcome is not None or not self.prepare():
             return None
         result = self.runner.run(self.test, seed)
+        self.cpu += result["cpu"]
 
         # a failing seed counts only where the unchanged copy passes it
         if result["outcome"] != "pass" and \
@@ -380,7 +385,7 @@ class Mutant:
         """Proves a row noted as equivalent, and queues its seeds only when that fails."""
         if not self.prepare():
             return self.outcome
-        proved, self.proof = prove_equivalent(self.row)
+        proved, self.proof = prove_equivalent(self.row, self)
         if proved:
             self.outcome = ("equivalent", self.proof)
             return self.outcome
@@ -389,13 +394,17 @@ class Mutant:
 
 
 # Each side is read on its own with every other module as a black box, so only
-# the mutated module is elaborated, and the two reads run at the same time. The
-# reader lowers the processes itself. A second proc pass spends minutes in
-# proc_dlatch on the window lane, so it is left out, and equiv_make refuses a
-# module that still holds a process.
+# the proof's top and the mutated module are elaborated, and the two reads run
+# at the same time. The top is the mutated module, or a wrapper of
+# dv/mutants/ named in the note that calls a package function or sets the
+# parameters of the parent's instances. The reader lowers the processes
+# itself. A second proc pass spends minutes in proc_dlatch on the window lane,
+# so it is left out, and equiv_make refuses a module that still holds a
+# process.
 EQUIVALENCE_READ = """\
 read_slang --unroll-limit=1000000 -D SYNTHESIS {blackboxes} {files} --top {module}
 hierarchy -top {module}
+flatten
 memory_collect
 opt_clean
 rename {module} {side}
@@ -403,11 +412,14 @@ select {side}
 write_rtlil -selected {output}
 """
 
+# Identical cells of the two sides are merged before the solver runs, which
+# leaves it a trivial cell for each matched net instead of a cone of logic.
 EQUIVALENCE = """\
 read_rtlil {gold}
 read_rtlil {gate}
 equiv_make gold gate equiv
 hierarchy -top equiv
+opt_merge
 equiv_struct
 equiv_simple
 equiv_induct
@@ -422,57 +434,74 @@ RESIZE = re.compile(r"Resizing cell port \S+ from (\d+) bits to (\d+) bits")
 NAMING = re.compile(r"^ *attribute \\src .*\n|^module \\(gold|gate)$", re.M)
 
 
-def prove_equivalent(row):
+def prove_equivalent(row, usage):
     """Formal equivalence of the mutated modules with the original ones."""
     named = re.match(r"equivalent in ([\w ]+):", row["note"])
     modules = named[1].split() if named else modules_in(BUILD / "baseline" / row["file"])[:1]
     if not modules:
         return False, "no module in the mutated file"
     for module in modules:
-        proved, reason = prove_module(row, module)
+        proved, reason = prove_module(row, module, usage)
         if not proved:
             return False, reason
     return True, f"proved equivalent to the original {' and '.join(modules)}"
 
 
-def prove_module(row, module):
+def prove_module(row, module, usage):
     gold_root = BUILD / "baseline"
     gate_root = BUILD / row["id"]
     work = gate_root / "equivalence" / module
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     env = dict(os.environ, TMPDIR="/tmp")
-    deadline = time.monotonic() + PROOF_TIMEOUT
+    deadline = time.monotonic() + PROOF_WALL
 
+    # Each step has a limit of CPU time, which the load of the machine does
+    # not change, and a wall-clock limit only against a hung step.
     def yosys(name):
-        return subprocess.Popen(["yosys", "-q", "-l", str(work / f"{name}.log"),
-                                 str(work / f"{name}.ys")], stdout=subprocess.DEVNULL,
-                                stderr=subprocess.DEVNULL, env=env)
+        command = f'ulimit -t {PROOF_CPU:.0f} && exec yosys -q -l "$0" "$1"'
+        return subprocess.Popen(["bash", "-c", command, str(work / f"{name}.log"),
+                                 str(work / f"{name}.ys")],
+                                stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, env=env)
 
+    # reap with wait4 to add the CPU time of each step to the row
     def finished(processes):
-        try:
-            for process in processes:
-                process.wait(timeout=max(1.0, deadline - time.monotonic()))
-            return True
-        except subprocess.TimeoutExpired:
-            for process in processes:
-                process.kill()
-                process.wait()
-            return False
+        waiting, spent = list(processes), []
+        while waiting and time.monotonic() < deadline:
+            for process in list(waiting):
+                pid, status, rusage = os.wait4(process.pid, os.WNOHANG)
+                if pid:
+                    process.returncode = os.waitstatus_to_exitcode(status)
+                    spent.append(rusage.ru_utime + rusage.ru_stime)
+                    waiting.remove(process)
+            time.sleep(0.2 if waiting else 0)
+        for process in waiting:
+            process.kill()
+            _, _, rusage = os.wait4(process.pid, 0)
+            spent.append(rusage.ru_utime + rusage.ru_stime)
+        usage.cpu += sum(spent)
+        if waiting:
+            return f"equivalence check stopped after {PROOF_WALL:.0f} s of wall-clock time"
+        if max(spent) >= PROOF_CPU - 1:
+            return f"equivalence check stopped after {PROOF_CPU:.0f} s of CPU time"
+        return ""
 
     # both reads at once
     reads = {}
+    mutated = set(modules_in(gate_root / row["file"]))
     (work / "cells.sv").write_text(CLOCK_GATE_CELL)
     for side, root in (("gold", gold_root), ("gate", gate_root)):
         files = run_tests.expand_list(root / "rtl" / "yf_top.f", root, [], set())
+        files += [str(path) for path in sorted((root / "dv" / "mutants").glob("*.sv"))]
         files.append(str(work / "cells.sv"))
-        others = {name for file in files for name in modules_in(Path(file))} - {module}
+        others = {name for file in files for name in modules_in(Path(file))} - {module} - mutated
         (work / f"{side}.ys").write_text(EQUIVALENCE_READ.format(
             blackboxes=" ".join(f"--blackboxed-module {name}" for name in sorted(others)),
             files=" ".join(files), module=module, side=side, output=work / f"{side}.il"))
         reads[side] = yosys(side)
-    if not finished(reads.values()):
-        return False, "equivalence check timed out"
+    stopped = finished(reads.values())
+    if stopped:
+        return False, stopped
     for side, process in reads.items():
         if process.returncode != 0:
             return False, f"equivalence not proven, the {side} read failed"
@@ -489,8 +518,9 @@ def prove_module(row, module):
     (work / "equivalence.ys").write_text(EQUIVALENCE.format(gold=work / "gold.il",
                                                             gate=work / "gate.il"))
     process = yosys("equivalence")
-    if not finished([process]):
-        return False, "equivalence check timed out"
+    stopped = finished([process])
+    if stopped:
+        return False, stopped
     log = work / "equivalence.log"
     if process.returncode == 0 and "Equivalence successfully proven!" in log.read_text():
         return True, f"proved equivalent to the original {module}"
@@ -527,10 +557,12 @@ def run(options):
 
     def report(mutant, status, reason):
         row = mutant.row
+        wall = time.monotonic() - mutant.started if mutant.started else 0.0
         with lock:
             outcomes[row["id"]] = (status, reason)
-            print(f"{status.upper():<11}{row['id']}  {row['unit']:<12}{row['kind']:<9}"
-                  f"{row['file']}:{row['line']}  {row['test']}: {reason}", flush=True)
+            print(f"{status.upper():<11}{row['id']}  {wall:6.0f} s {mutant.cpu:6.0f} cpu s  "
+                  f"{row['unit']:<16}{row['kind']:<9}{row['file']}:{row['line']}  "
+                  f"{row['test']}: {reason}", flush=True)
 
     def work(mutant, seeds):
         outcome = next(filter(None, map(mutant.run_seed, seeds)), None)
@@ -569,6 +601,8 @@ def run(options):
     history_path.parent.mkdir(parents=True, exist_ok=True)
     history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
 
+    cpu = sum(mutant.cpu for mutant in mutants) + sum(
+        entry["result"].get("cpu", 0.0) for entry in baseline.runs.values())
     counts = {"killed": 0, "equivalent": 0, "waived": 0, "not killed": 0}
     for mutant in mutants:
         row = mutant.row
@@ -583,7 +617,7 @@ def run(options):
             counts["not killed"] += 1
     print(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
           f"{counts['not killed']} not killed, {counts['waived']} waived, "
-          f"{time.monotonic() - started:.0f} s")
+          f"{time.monotonic() - started:.0f} s, {cpu:.0f} cpu s")
     return 0 if counts["not killed"] == 0 else 1
 
 
