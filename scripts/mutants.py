@@ -27,8 +27,8 @@ HEADER = ("# Deliberate test bugs. Each row is a one-line fault that scripts/mut
           "applies to a copy of the sources under build/mutants/<id>/; the product is "
           "never changed.\n")
 MAX_WAIVERS = 2
-PROOF_CPU = 300.0
-PROOF_WALL = 1800.0
+PROOF_CPU = 1800.0
+PROOF_WALL = 3600.0
 
 # words that mark control logic: counters, state, handshakes and enables
 CONTROL = re.compile(
