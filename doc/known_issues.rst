@@ -217,9 +217,9 @@ the same reason there.
        (``make mutants``, 1,169 s). Rows prove equivalent on the mutated
        modules before anything is simulated, by netlist identity where
        both copies elaborate the same and otherwise by the Yosys
-       equivalence flow. ``m067`` lies in a function of a package, and its
-       note names the two window modules that call it, which are both
-       proved. The two waived rows are ``m022``, whose register is always
+       equivalence flow. ``m067`` lies in a function of a package and is
+       proved on a wrapper that calls it, and ``m013`` on a wrapper with
+       the parameters of both its instances. The two waived rows are ``m022``, whose register is always
        loaded before it is read, and ``m060``, whose extra generate pass
        assigns past the end of two vectors, which the equivalence flow
        cannot read. ``m023``, ``m025``, ``m063`` and ``m068`` left the table
