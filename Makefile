@@ -87,7 +87,10 @@ comma             := ,
 CHECK_ORDER       := lint test-sim coverage elab mutants formal schedule
 CHECK_DIR         := $(BUILD)/check
 CHECK_TEST_ARGS   ?= --memory-headroom-gb 6
-CHECK_MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+# On many cores the mutants take half of them, because each simulator run
+# holds up to 4 GB beside the coverage build. On two lanes they take every
+# core, since the other lane runs one target at a time.
+CHECK_MUTANT_JOBS ?= $(if $(CHECK_WIDE),$(shell echo $$(( ($(JOBS) + 1) / 2 ))),$(JOBS))
 CHECK_MUTANT_ARGS ?= $(if $(ONLY),,--tested) -j $(CHECK_MUTANT_JOBS)
 DRY_RUN           := $(findstring n,$(firstword -$(MAKEFLAGS)))
 
