@@ -297,7 +297,7 @@ class Baseline:
         self.runner = test_runner(root, timeout)
         self.tests = tests
         self.passed = {(name, test["seeds"][0]) for name, test in tests.items()
-                       if tested and not test["known"]}
+                       if tested and not test["known"] and not test["regress"]}
         self.lock = threading.Lock()
         self.runs = {}
 
