@@ -14,6 +14,7 @@ module tb_top;
   longint cycle;
   int     segment;
   longint watchdog_limit;
+  bit     short_run;
 
   always #5 clk = ~clk;
 
@@ -224,7 +225,7 @@ module tb_top;
 
     u_host.enable = 1'b1;
     tx_start(CTRL_TX_RUN);
-    wait_line_beats(3 * BRD_FRAME_BEATS + 8);
+    wait_line_beats((short_run ? 1 : 3) * BRD_FRAME_BEATS + 8);
 
     reg_expect("STATUS while running", REG_STATUS, 32'h1 << STATUS_TX_ACTIVE);
     read_underruns(1'b0, underruns);
@@ -348,7 +349,7 @@ module tb_top;
     read_underruns(1'b0, kept);
     check(kept > 0, "no underrun counted after a host pause");
     log_underruns(0, 0, kept);
-    wait_line_beats(BRD_FRAME_BEATS + 100 + $urandom_range(0, 200));
+    wait_line_beats((short_run ? 0 : BRD_FRAME_BEATS) + 100 + $urandom_range(0, 200));
 
     // stop with the host offering in the same cycle
     u_line.stop_allowed <= 1'b1;
@@ -1504,7 +1505,7 @@ module tb_top;
     inject_settings(INJECT_RATE_1E3, 32'hCAFE_F00D);
     inject_enable(1'b1);
     reg_expect("INJECT_RATE at 1e-3", REG_INJECT_RATE, INJECT_RATE_1E3);
-    wait_line_beats(4000);
+    wait_line_beats(short_run ? 1600 : 4000);
 
     // TX soft reset, a rate taken at the restart, and an access in the first
     // cycle after it
@@ -1520,7 +1521,7 @@ module tb_top;
           "the access after the TX restart was not in the first cycle after it");
     check_equal("INJECT_SEED right after the TX restart", data, 32'h0BAD_5EED);
     reg_expect("INJECT_CTRL while injecting", REG_INJECT_CTRL, 32'h1);
-    wait_line_beats(3200);
+    wait_line_beats(short_run ? BRD_FRAME_BEATS + 100 : 3200);
   endtask
 
   // ===========================================================================
@@ -1676,6 +1677,9 @@ module tb_top;
     if (!$value$plusargs("RESULTS_FILE=%s", path)) path = "tb_results.txt";
     results = $fopen(path, "w");
     if (!$value$plusargs("TEST=%s", test)) test = "";
+
+    // fewer beats in tx_frames, inject and reset_tx_soft, same checks
+    short_run = $test$plusargs("SHORT");
 
     reset_dut(5);
 

@@ -121,6 +121,7 @@ module tb_yf_regs;
   int unsigned large_percent = 50;
   bit          rows_full = 1'b0;
   bit          tiles_full = 1'b0;
+  bit          hold_lock = 1'b0;
   int unsigned row_gap;
   int unsigned tile_gap;
   int unsigned after_tile;
@@ -152,7 +153,8 @@ module tb_yf_regs;
     lock_loss_event   <= draw(event_percent[CNT_LOCK_LOSSES]);
     lock_event        <= draw(cause_percent[0]);
     los_event         <= draw(cause_percent[1]);
-    if (draw(3)) rx_locked <= ~rx_locked;
+    if (hold_lock) rx_locked <= 1'b1;
+    else if (draw(3)) rx_locked <= ~rx_locked;
     if (draw(3)) tx_active <= ~tx_active;
 
     // counts also change while row valid is low, where they must be ignored
@@ -622,17 +624,61 @@ module tb_yf_regs;
     tiles_full = 1'b0;
   endtask
 
+  // Corrected bits early in an interval that a write of ALARM_INTERVAL then
+  // restarts are dropped, so SD stays low until bits come in a later interval.
+  localparam int unsigned ALARM_CYCLES = 1000;
+
+  task automatic corrected_rows(input int unsigned cycles);
+    row_percent = 100;
+    wait_cycles(cycles);
+    row_percent = 0;
+  endtask
+
+  task automatic alarm_restart();
+    int unsigned restart;
+
+    hold_lock = 1'b1;
+    apb_write(REG_ALARM_INTERVAL, ALARM_CYCLES);
+    apb_write(REG_SD_SET, 0);
+    apb_write(REG_SD_CLEAR, 0);
+    wait_cycles(4);
+    apb_write(REG_CTRL, 32'h1 << CTRL_RX_ENABLE);
+    wait_cycles(200);
+    corrected_rows(50);
+    wait_cycles(350);
+    apb_write(REG_ALARM_INTERVAL, ALARM_CYCLES);
+    restart = cycle;
+
+    while (cycle < restart + ALARM_CYCLES + 200) begin
+      @(posedge clk);
+      check(!u_dut.alarm_sd, $sformatf("SD raised %0d cycles after the interval restart",
+                                       cycle - restart));
+    end
+    apb_read(REG_STATUS);
+
+    corrected_rows(50);
+    wait_cycles(ALARM_CYCLES);
+    apb_read(REG_STATUS);
+    check(u_dut.alarm_sd, "SD not raised by corrected bits in the interval after the restart");
+    apb_write(REG_CTRL, 0);
+    wait_cycles(4);
+    hold_lock = 1'b0;
+  endtask
+
   initial begin
     int unsigned carry_cycles;
     int unsigned accesses;
     int unsigned top_part;
     int unsigned high_word;
+    int unsigned alarm_only;
     bit covered;
 
     carry_cycles = 20_000;
     accesses     = 3000;
     top_part     = 0;
     high_word    = 0;
+    alarm_only   = 0;
+    void'($value$plusargs("alarm_only=%d", alarm_only));
     void'($value$plusargs("carry_cycles=%d", carry_cycles));
     void'($value$plusargs("accesses=%d", accesses));
     void'($value$plusargs("top_part=%d", top_part));
@@ -643,6 +689,14 @@ module tb_yf_regs;
     wait_cycles(3);
     rst_n <= 1'b1;
     wait_cycles(2);
+
+    if (alarm_only != 0) begin
+      alarm_restart();
+      $display("%0d checks, %0d errors in %0d cycles", checks, errors, cycle);
+      if (errors == 0 && checks > 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     // reset values and the response of every counter address
     read_counters();
