@@ -99,12 +99,11 @@ def main():
     log("pre: line bits with the wrong sign; inner: staircase bits after the Chase decoder; "
         "post: information bits after the staircase decoder")
     log("rows: rows in error; flagged and missed: rows with a flag and rows in error without "
-        "one, under the rule of the window (new) and the earlier rule (old); whole: blocks "
-        "flagged whole by the fall-back")
+        "one; whole: blocks flagged whole for a failed column component")
     log("")
     log(f"{'variant':7s} {'Es/N0':>6s} {'pre BER':>9s} {'inner BER':>9s} {'info bits':>11s} "
         f"{'errors':>8s} {'post BER':>9s} {'rows':>6s} {'flagged':>8s} {'missed':>6s} "
-        f"{'old flagged':>11s} {'old missed':>10s} {'whole':>5s} {'time':>6s}")
+        f"{'whole':>5s} {'time':>6s}")
 
     status = 0
     results = {}
@@ -125,7 +124,6 @@ def main():
                     f"{point['inner_errors'] / point['inner_bits']:9.2e} {point['bits']:11d} "
                     f"{point['errors']:8d} {post_text:>9s} {point['rows_in_error']:6d} "
                     f"{point['flagged']:8d} {point['unflagged_error_rows']:6d} "
-                    f"{point['earlier_flagged']:11d} {point['earlier_unflagged_error_rows']:10d} "
                     f"{point['whole_blocks']:5d} {time.time() - start:5.0f}s")
 
                 # A row in error without a flag below the target BER is data

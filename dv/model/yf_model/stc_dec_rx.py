@@ -97,9 +97,8 @@ class Window:
         self.newest = -1
         self.decodes = 0
         self.failures = 0
-        self.fallback = False
+        self.whole = False
         self.leaving = None
-        self.earlier_flags = None
 
     def decode_pair(self, index):
         previous = self.blocks[index - 1]
@@ -142,18 +141,16 @@ class Window:
         rows = self.rejected.pop(leaving)
         flags = rows | ~final
 
-        # An error left in the block lies in a failed row component, unless a
-        # failed column component holding information bits meets none. Then
-        # the whole block is flagged. The final checks are not known when the
-        # block starts to leave, so only the rejections decide this.
+        # A failed column component holding information bits of the block
+        # flags the block whole, whatever its row components, because a row
+        # component decoded into another codeword passes its checks while the
+        # column components across its wrong bits fail. Block 0 of a lock is
+        # flagged whole because the transmitter need not have restarted.
         column = self.rejected[leaving + 1][ZERO_ROWS:ZERO_ROWS + INFO_COLUMNS]
-        self.fallback = bool(column.any() and not rows.any())
-        if self.fallback:
+        self.whole = bool(column.any()) or leaving == 0
+        if self.whole:
             flags = np.ones(ROWS, dtype=bool)
-
-        # The earlier rule is kept for the BER study only, never for the tests
         self.leaving = dict(rows=rows, final=final, columns=np.flatnonzero(column))
-        self.earlier_flags = rows | ~final | column.any()
         return leaving, block, flags
 
 
@@ -176,20 +173,19 @@ def missed_rows(seed, index, error_rows, flags, window, wrong):
     return cases
 
 
-def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW):
+def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW, watch=()):
     """Send `frames` frames and count errors in the information bits of the
     blocks that leave the window, leaving out the first head_blocks.
 
-    Rows are counted under the rule of the window and under the earlier rule."""
+    watch holds (block, row) pairs whose state is recorded in counts["watched"]."""
     rng = np.random.default_rng(seed)
     window = Window()
     encoder = stc.StaircaseEncoder()
     sent = {}
     counts = dict(bits=0, errors=0, pre_errors=0, pre_bits=0, inner_errors=0, inner_bits=0, inner_fails=0,
                   inner_words=0,
-                  blocks=0, rows_in_error=0, flagged=0, unflagged_error_rows=0,
-                  earlier_flagged=0, earlier_unflagged_error_rows=0, whole_blocks=0,
-                  decodes=0, rejects=0, missed=[])
+                  blocks=0, rows_in_error=0, flagged=0, unflagged_error_rows=0, whole_blocks=0,
+                  decodes=0, rejects=0, missed=[], watched=[])
 
     for _ in range(frames):
         info = rng.integers(0, 2, (BLOCKS_PER_FRAME, ROWS, INFO_COLUMNS), dtype=np.uint8)
@@ -223,11 +219,17 @@ def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW):
             counts["rows_in_error"] += int(error_rows.sum())
             counts["flagged"] += int(flags.sum())
             counts["unflagged_error_rows"] += int((error_rows & ~flags).sum())
-            counts["earlier_flagged"] += int(window.earlier_flags.sum())
-            earlier_missed = error_rows & ~window.earlier_flags
-            counts["earlier_unflagged_error_rows"] += int(earlier_missed.sum())
-            counts["whole_blocks"] += int(window.fallback)
+            counts["whole_blocks"] += int(window.whole)
             counts["missed"] += missed_rows(seed, index, error_rows, flags, window, wrong)
+            for block_index, row in watch:
+                if block_index == index:
+                    counts["watched"].append(dict(
+                        block=int(index), row=int(row), in_error=bool(error_rows[row]),
+                        flagged=bool(flags[row]), whole=window.whole,
+                        row_flag=bool(window.leaving["rows"][row] or not window.leaving["final"][row]),
+                        failed_rows=int(window.leaving["rows"].sum()),
+                        failed_columns=len(window.leaving["columns"]),
+                        wrong_columns=np.flatnonzero(wrong[row]).tolist()))
     counts["decodes"] = window.decodes
     counts["rejects"] = window.failures
     return counts

@@ -319,7 +319,7 @@ def decode_lock(words):
     """Inner and window decoding of the codewords of one lock.
 
     Returns a list of (block, decisions, row flags, rows failing the final
-    check, whole block flagged by the fall-back), the blocks in order of
+    check, whether the block is flagged whole), the blocks in order of
     leaving, the channel LLRs of the staircase bits per block, and the counts
     of the parity and pad bits per block."""
     decided, _, _ = stc_dec.chase(words, fixed=True)
@@ -367,18 +367,16 @@ def decode_lock(words):
             continue
         number, final_block, flags = out
         final = stc_dec.is_codeword(stc_dec_rx.components(previous, final_block))
-        if number == 0:
-            flags = np.ones(ROWS, dtype=bool)
-        leaving.append((number, final_block.copy(), flags.copy(), ~final, window.fallback))
+        leaving.append((number, final_block.copy(), flags.copy(), ~final, window.whole))
     return leaving, llr, extra
 
 
 @dataclass
 class BlockFlags:
     """Row flags of a block that leaves the window, keyed (lock, block) in
-    model.block_flags, and whether the fall-back flagged it whole."""
+    model.block_flags, and whether it is flagged whole."""
     rows: np.ndarray
-    fallback: bool
+    whole: bool
 
 
 @dataclass
@@ -437,8 +435,8 @@ def predict(model, ends, locks=None):
             out = beats[beat]
             return numbers[beat], out.cycle, out.optional or beat == last, beat
 
-        for number, block, flags, failing, fallback in leaving:
-            model.block_flags[(lock, number)] = BlockFlags(flags, fallback)
+        for number, block, flags, failing, whole in leaving:
+            model.block_flags[(lock, number)] = BlockFlags(flags, whole)
             for t in range(TILE_ROWS):
                 done = completion((number, t))
                 if done is None:

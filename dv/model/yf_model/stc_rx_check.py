@@ -437,11 +437,12 @@ def check_planted(report, model, frames, stalls, pairs, out_user):
     """Flags of the model around every planted 4 x 4 pattern, and the host beats
     of those blocks received from the design.
 
-    The block holding the pattern flags exactly its four rows, and the block
-    after it exactly the rows of the four failed column components. Rows 2 to
-    479 of a block are the column components of information columns of the
-    block before, so a pattern on them makes that clean block take the
-    fall-back and flag every row. A pattern on other rows leaves it unflagged."""
+    The four failed column components hold information bits of the block of
+    the pattern, so that block is flagged whole, and the block after it flags
+    exactly the rows of those four components. Rows 2 to 479 of a block are
+    the column components of information columns of the block before, so a
+    pattern on them flags that clean block whole too. A pattern on other rows
+    leaves it unflagged."""
     first_column = stc.ZERO_ROWS
     last_column = stc.ZERO_ROWS + stc.INFO_COLUMNS - 1
     received = {}
@@ -467,20 +468,19 @@ def check_planted(report, model, frames, stalls, pairs, out_user):
             found = True
             before, own, after = (model.block_flags[key] for key in keys)
             where = "lock %d block %d, pattern in rows %s" % (lock, number, rows.tolist())
-            report.check(set(np.flatnonzero(own.rows)) == set(rows.tolist()) and
-                         not own.fallback, "%s: the model flags rows %s of its block%s" % (
-                             where, np.flatnonzero(own.rows).tolist()[:8],
-                             ", by the fall-back" if own.fallback else ""))
+            report.check(bool(own.rows.all()) and own.whole,
+                         "%s: the model flags %d rows of its block, whole %s, expected the "
+                         "whole block" % (where, int(own.rows.sum()), own.whole))
             report.check(set(np.flatnonzero(after.rows)) == set((columns + 2).tolist()) and
-                         not after.fallback, "%s: the model flags rows %s of the next block, "
+                         not after.whole, "%s: the model flags rows %s of the next block%s, "
                          "the failed column components are %s" % (
                              where, np.flatnonzero(after.rows).tolist()[:8],
-                             (columns + 2).tolist()))
+                             ", whole" if after.whole else "", (columns + 2).tolist()))
             inner = bool(((rows >= first_column) & (rows <= last_column)).any())
-            report.check(before.fallback == inner and bool(before.rows.all()) == inner,
-                         "%s: the block before flags %d rows, fall-back %s, expected %s" % (
-                             where, int(before.rows.sum()), before.fallback,
-                             "the fall-back" if inner else "no whole block"))
+            report.check(before.whole == inner and bool(before.rows.all()) == inner,
+                         "%s: the block before flags %d rows, whole %s, expected %s" % (
+                             where, int(before.rows.sum()), before.whole,
+                             "the whole block" if inner else "no whole block"))
             for key, label in zip(keys, ("before", "pattern", "after")):
                 seen = received.get(key, [0, 0, 0])
                 report.check(seen[0] > 0, "%s: no host beat of the block %s received" % (
@@ -488,7 +488,7 @@ def check_planted(report, model, frames, stalls, pairs, out_user):
                 print("%s, block %s: model flags %d rows%s, %d host beats received, %d flagged "
                       "by the design, %d by the model" % (
                           where, label, int(model.block_flags[key].rows.sum()),
-                          " by the fall-back" if model.block_flags[key].fallback else "",
+                          " (whole block)" if model.block_flags[key].whole else "",
                           *seen))
         report.check(found, "planted pattern of frame %d block %d lies in no decoded lock" % (
             frame, block))

@@ -165,13 +165,12 @@ class Lock:
             final = stc_dec.is_codeword(stc_dec_rx.components(self.previous, decided))
             self.previous = decided.copy()
 
-            # The window hands over the row rules and the fall-back apart,
+            # The window hands over the row flags and the block flag apart,
             # and together they must give the flags of the model.
-            fallback = bool(column.any()) and not rejected.any()
-            if not np.array_equal(flags, rejected | ~final | fallback):
+            whole = bool(column.any()) or block_index == 0
+            if whole != self.window.whole or not np.array_equal(flags, rejected | ~final | whole):
                 sys.exit(f"gen_vectors: flags of block {block_index} differ from the model")
-            self.left[block_index] = (decided.copy(), rejected | ~final, ~final,
-                                      fallback or block_index == 0)
+            self.left[block_index] = (decided.copy(), rejected | ~final, ~final, whole)
 
     def expected(self, egress):
         lines = []
@@ -266,7 +265,7 @@ def main():
         lines = lock.expected(egress)
         expected.writelines(lines)
         handovers += len(lines)
-        flagged += sum(1 for line in lines if line.split()[5] != "0000")
+        flagged += sum(1 for line in lines if line.split()[7] != "0000")
 
     stimulus.close()
     expected.close()
