@@ -173,20 +173,10 @@ def missed_rows(seed, index, error_rows, flags, window, wrong):
     return cases
 
 
-def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW, watch=()):
-    """Send `frames` frames and count errors in the information bits of the
-    blocks that leave the window, leaving out the first head_blocks.
-
-    watch holds (block, row) pairs whose state is recorded in counts["watched"]."""
+def trial_frames(esn0_db, frames, seed, fixed=True):
+    """Information, blocks, inner codewords and LLRs of each frame of a trial."""
     rng = np.random.default_rng(seed)
-    window = Window()
     encoder = stc.StaircaseEncoder()
-    sent = {}
-    counts = dict(bits=0, errors=0, pre_errors=0, pre_bits=0, inner_errors=0, inner_bits=0, inner_fails=0,
-                  inner_words=0,
-                  blocks=0, rows_in_error=0, flagged=0, unflagged_error_rows=0, whole_blocks=0,
-                  decodes=0, rejects=0, missed=[], watched=[])
-
     for _ in range(frames):
         info = rng.integers(0, 2, (BLOCKS_PER_FRAME, ROWS, INFO_COLUMNS), dtype=np.uint8)
         blocks = np.array([encoder.encode_block(block_info) for block_info in info])
@@ -194,6 +184,22 @@ def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW, watch=()):
         llr = line_llrs(codewords, esn0_db, rng)
         if fixed:
             llr = channel.quantise(llr, LLR_STEP)
+        yield info, blocks, codewords, llr
+
+
+def trial(esn0_db, frames, seed, fixed=True, head_blocks=WINDOW, watch=()):
+    """Send `frames` frames and count errors in the information bits of the
+    blocks that leave the window, leaving out the first head_blocks.
+
+    watch holds (block, row) pairs whose state is recorded in counts["watched"]."""
+    window = Window()
+    sent = {}
+    counts = dict(bits=0, errors=0, pre_errors=0, pre_bits=0, inner_errors=0, inner_bits=0, inner_fails=0,
+                  inner_words=0,
+                  blocks=0, rows_in_error=0, flagged=0, unflagged_error_rows=0, whole_blocks=0,
+                  decodes=0, rejects=0, missed=[], watched=[])
+
+    for info, blocks, codewords, llr in trial_frames(esn0_db, frames, seed, fixed):
         counts["pre_errors"] += int(((llr < 0) != codewords.astype(bool)).sum())
         counts["pre_bits"] += codewords.size
         hard, inner_fails = inner_decode(llr, fixed)

@@ -164,9 +164,11 @@ class StcLine:
     with the first frame. Planted errors invert staircase bits ahead of the
     inner encoder, so the inner code passes them on unchanged."""
 
-    def __init__(self, frames, rng):
+    def __init__(self, frames, rng, host=None):
         self.frames = frames
-        self.host = rng.integers(0, 2, size=(frames * FRAME_HOST_BEATS, BEAT_W), dtype=np.uint8)
+        if host is None:
+            host = rng.integers(0, 2, size=(frames * FRAME_HOST_BEATS, BEAT_W), dtype=np.uint8)
+        self.host = host
         encoder = stc.StaircaseEncoder()
         scrambler = tx.scrambler_sequence(stc.FRAME_INFO_BITS)
         self.staircase = np.zeros((frames, stc.STAIRCASE_BITS + stc.PAD_BITS), dtype=np.uint8)
@@ -190,6 +192,33 @@ class StcLine:
             data[stc.FEC_START:] = stc.encode_inner(self.staircase[frame].reshape(WORDS, HAM_K)).reshape(-1)
             frames.append(tx.line_from_data(data) | tx.pilot_bits(FRAME_BEATS))
         return np.concatenate(frames)
+
+
+def replay_line(esn0_db, seed, frames, lead):
+    """The frames of a job of make ber-stc (fixed point) after `lead` frames of
+    zero information, which end in a zero block like the history that the job
+    starts from. Returns the line and the five-bit LLRs of the inner codewords
+    of each replayed frame."""
+    scrambler = tx.scrambler_sequence(stc.FRAME_INFO_BITS)
+    host = [scrambler] * lead
+    sent, llrs = [], []
+    for info, blocks, codewords, llr in stc_dec_rx.trial_frames(esn0_db, frames, seed):
+        host.append(info.reshape(-1) ^ scrambler)
+        sent.append(codewords)
+        llrs.append(llr)
+    host = np.concatenate(host).reshape(-1, BEAT_W).astype(np.uint8)
+    line = StcLine(lead + frames, None, host)
+    for frame, codewords in enumerate(sent):
+        words = stc.encode_inner(line.staircase[lead + frame].reshape(WORDS, HAM_K))
+        if not np.array_equal(words, codewords):
+            raise RuntimeError("replayed frame %d differs from the frame of the job" % frame)
+    return line, llrs
+
+
+def replay_llrs(llr, frame, words):
+    """Line LLRs of FEC data of `frame` set to the LLRs of its inner codewords."""
+    positions = line_position_of_data(stc.FEC_START + np.arange(WORDS * HAM_N))
+    llr[frame * FRAME_POSITIONS + positions] = words.reshape(-1)
 
 
 def miscorrecting_positions(rng, candidates, tries=2000):

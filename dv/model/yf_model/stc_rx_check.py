@@ -49,8 +49,16 @@ def stall_of(text):
 # =============================================================================
 def generate(options):
     rng = np.random.default_rng(options.seed)
-    line = stc_rx.StcLine(options.frames, rng)
     notes = []
+    replayed = []
+    if options.replay:
+        esn0_db, seed, count = options.replay
+        line, replayed = stc_rx.replay_line(esn0_db, seed, count, options.lead)
+        notes.append("frames %d to %d: the first %d frames of the job of make ber-stc with seed "
+                     "%d at Es/N0 %.2f dB, after frames of zero information" % (
+                         options.lead, options.lead + count - 1, count, seed, esn0_db))
+    else:
+        line = stc_rx.StcLine(options.frames, rng)
 
     # planted staircase patterns ahead of the inner code
     stalls = np.zeros((0, 10), dtype=np.int64)
@@ -65,6 +73,8 @@ def generate(options):
     stc_bits = line.line_bits()
     flat = stc_bits.reshape(-1)
     llr = rx.clean_llrs(flat)
+    for frame, words in enumerate(replayed):
+        stc_rx.replay_llrs(llr, options.lead + frame, words)
     for frame, esn0_db in options.noise:
         stc_rx.add_noise(llr, flat, frame, esn0_db, rng, options.metric)
         notes.append("frame %d: AWGN at Es/N0 %.2f dB" % (frame, esn0_db))
@@ -117,12 +127,13 @@ def generate(options):
     with open("line_llr.hex", "w") as handle:
         handle.write("\n".join(words) + "\n")
     np.savez_compressed("stc_source.npz", host=line.host, bits=stc_bits, brd_host=brd_host,
-                        brd_bits=brd_bits, start=start, stalls=stalls)
+                        brd_bits=brd_bits, start=start, stalls=stalls, lead=options.lead,
+                        watch=np.array(options.watch, dtype=np.int64).reshape(-1, 2))
     for mode, first in layout:
         print("%s frames from line beat %.2f of the file" % (mode, (first - start) / rx.BEAT_W))
     for note in notes:
         print(note)
-    print("%d staircase frames, %d line beats from line bit %d" % (options.frames, count, start))
+    print("%d staircase frames, %d line beats from line bit %d" % (line.frames, count, start))
     return 0
 
 
@@ -399,11 +410,16 @@ def check(options):
     if len(source.get("stalls", [])):
         check_planted(report, model, frames, source["stalls"], pairs, out_user)
 
+    if len(source.get("watch", [])):
+        check_watched(report, model, frames, source, pairs, out_user)
+
     if options.mode not in ("backpressure",):
         measure_latency(report, model, stimulus, stimulus_cycles, pairs, out_cycle,
                         options.mode == "full_rate")
     if options.gap_latency:
         check_gap_latency(report, model, pairs, out_cycle)
+    if options.los_end:
+        check_los_end(report, model, stimulus_cycles, pairs, out_cycle)
 
     # counters
     snapshots, _ = read_results()
@@ -492,6 +508,77 @@ def check_planted(report, model, frames, stalls, pairs, out_user):
                           *seen))
         report.check(found, "planted pattern of frame %d block %d lies in no decoded lock" % (
             frame, block))
+
+
+def check_los_end(report, model, stimulus_cycles, pairs, out_cycle):
+    """A staircase lock ended by the LOS timeout in mid-frame while the line
+    went on, and host beats of its last frame with output were received, so
+    that the latency checks compare that frame with the frames before it."""
+    ended = [n for n, lock in enumerate(model.locks) if lock.get("end") == "timeout"]
+    report.check(len(ended) == 1, "%d locks end by the LOS timeout, the test makes one" %
+                 len(ended))
+    if len(ended) != 1:
+        return
+    lock = ended[0]
+    end = model.locks[lock]["end_cycle"]
+    frame_beats = [out.frame_beat for out in model.beats if out.lock == lock and out.cycle <= end]
+    report.check(bool(frame_beats) and 0 < frame_beats[-1] < stc_rx.FRAME_BEATS - 1,
+                 "lock %d does not end in mid-frame, last frame beat %s" % (
+                     lock, frame_beats[-1] if frame_beats else None))
+    report.check(int(stimulus_cycles.max(initial=0)) > end, "the line ends with the lock, "
+                 "not after a LOS in its traffic")
+    own = [(beat.frame, int(out_cycle[index])) for beat, index in pairs if beat.lock == lock]
+    last = max((frame for frame, _ in own), default=-1)
+    count = sum(1 for frame, _ in own if frame == last)
+    print("lock %d ends by the LOS timeout in cycle %d at frame beat %s, its last host beat "
+          "leaves in cycle %s, %d host beats of its last frame %d with output" % (
+              lock, end, frame_beats[-1] if frame_beats else None,
+              max((cycle for _, cycle in own), default=None), count, last))
+    report.check(last >= 2 and count > 0, "host beats received from frames up to %d of lock %d, "
+                 "the test needs a third frame after two whole ones" % (last, lock))
+
+
+def check_watched(report, model, frames, source, pairs, out_user):
+    """Rows that the model leaves in error in a replayed job of make ber-stc.
+
+    The lock must start at the first replayed frame, so that its blocks are
+    those of the job. Each watched row must then hold wrong bits in the
+    model's decisions, and every host beat holding bits of it must be flagged
+    by the model and by the design."""
+    lead = int(source["lead"])
+    _, first_row, last_row = stc_rx.host_beat_rows()
+    locks = [lock for lock, first in enumerate(frames) if first == lead]
+    report.check(len(locks) == 1, "no single lock starts at the first replayed frame %d, the "
+                 "locks start at frames %s" % (lead, frames))
+    if len(locks) != 1:
+        return
+    lock = locks[0]
+    for block, row in source["watch"]:
+        frame, position = divmod(int(block), stc_rx.BLOCKS)
+        places = [place for place in range(position * stc_rx.HOST_PER_BLOCK,
+                                           (position + 1) * stc_rx.HOST_PER_BLOCK)
+                  if first_row[place] <= row <= last_row[place]]
+        wrong, model_flags, design_flags, received = 0, 0, 0, 0
+        for beat, index in pairs:
+            if beat.lock != lock or beat.frame != frame or beat.position not in places:
+                continue
+            sent = source["host"][(lead + frame) * stc_rx.FRAME_HOST_BEATS + beat.position]
+            info = (beat.position % stc_rx.HOST_PER_BLOCK) * rx.BEAT_W + np.arange(rx.BEAT_W)
+            wrong += int(((beat.data != sent) & (info // stc.INFO_COLUMNS == row)).sum())
+            model_flags += beat.flag
+            design_flags += int(out_user[index])
+            received += 1
+        where = "lock %d block %d row %d" % (lock, block, row)
+        print("%s: %d host beats received, %d wrong bits of the row in the model's decisions, "
+              "%d beats flagged by the model, %d by the design" % (
+                  where, received, wrong, model_flags, design_flags))
+        report.check(received == len(places), "%s: %d of its %d host beats received" % (
+            where, received, len(places)))
+        report.check(wrong > 0, "%s: the model leaves the row without an error, so the case "
+                     "of make ber-stc is not replayed" % where)
+        report.check(model_flags == received and design_flags == received,
+                     "%s: of %d host beats %d are flagged by the model and %d by the design" % (
+                         where, received, model_flags, design_flags))
 
 
 def check_full_rate(report, stimulus, stimulus_cycles, expected, pairs, snapshots):
@@ -708,6 +795,11 @@ def main():
     gen.add_argument("--zeros", type=int, nargs="*", default=[])
     gen.add_argument("--ties", type=int, nargs="*", default=[])
     gen.add_argument("--faw-miss", type=int, nargs="*", default=[])
+    gen.add_argument("--replay", type=lambda t: pairs_of(t, (float, int, int)),
+                     metavar="ESN0:SEED:FRAMES", help="frames of a job of make ber-stc")
+    gen.add_argument("--lead", type=int, default=2, help="zero frames ahead of the replay")
+    gen.add_argument("--watch", type=lambda t: pairs_of(t, (int, int)), nargs="*", default=[],
+                     metavar="BLOCK:ROW", help="replayed row that must leave flagged")
     gen.add_argument("--braided-before", type=int, default=0)
     gen.add_argument("--braided-after", type=int, default=0)
     chk = sub.add_parser("check")
@@ -715,6 +807,8 @@ def main():
     chk.add_argument("--counters", action="store_true")
     chk.add_argument("--gap-latency", action="store_true",
                      help="latency of every host beat position with the line gaps")
+    chk.add_argument("--los-end", action="store_true",
+                     help="a lock ends by the LOS timeout in mid-frame")
     chk.add_argument("--impairment-beat", type=int, nargs="*", default=[])
     chk.add_argument("--first-mode", default="staircase", choices=["staircase", "braided"])
     chk.add_argument("--changes", type=int, default=2, help="mode changes the test makes")
