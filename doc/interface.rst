@@ -896,10 +896,8 @@ In staircase mode a host beat is flagged with ``o_rx_tuser`` when any of its
 information bits lies in a flagged block row, or when it is the first beat
 that enters the output FIFO after a drop. A bit of row ``r`` and column
 ``c`` of block ``j`` lies in two components, the row component ``(j, r)``
-and the column component ``(j+1, c+2)``. A component that passes the checks
-of section 5.1 holds either no error or at least eight, so an error left by
-the decoder lies where a failed row component meets a failed column
-component. The rows flagged are given in the following table.
+and the column component ``(j+1, c+2)``. The rows flagged are given in the
+following table.
 
 =================================================  ======================
 Condition                                          Rows flagged
@@ -910,21 +908,21 @@ the final decisions of component ``(j, r)`` have   row ``r`` of block
 a non-zero syndrome or fail either parity check    ``j``
 of section 5.1 when block ``j`` leaves the window
 the last decode of a component ``(j+1, c)`` with   every row of block
-``c`` from 2 to 479 failed, and the last decode    ``j``
-of no component ``(j, r)`` failed
+``c`` from 2 to 479 failed                         ``j``
 ``j`` is 0, the first block of the lock            every row of block 0
 =================================================  ======================
 
 The last decode of component ``(j, r)`` is the fifth decode of pair ``j``.
-The third row is the fall-back for a failed column component that meets no
-failed row component. It is decided before the first row of block ``j``
-leaves, when the final checks of the row components of block ``j`` are not
-yet known, so it reads them as passing, which can only flag more rows. A
-component ``(j+1, c)`` whose last decode passed and whose final decisions
-fail the check flags row ``c`` of block ``j+1`` only, because its bits in
-block ``j`` are final after that decode. Block 0 is flagged whatever its
-syndromes, because the transmitter need not have restarted its code at that
-frame.
+Every row of block ``j`` holds a bit of each component ``(j+1, c)``, so one
+failed column component flags the whole block, whether or not row components
+of the block failed. A component that passes the checks of section 5.1 holds
+either no error or at least eight, so a row component decoded into another
+codeword passes with its errors, and only the failed column components
+through them flag its row. A component ``(j+1, c)`` whose last decode passed
+and whose final decisions fail the check flags row ``c`` of block ``j+1``
+only, because its bits in block ``j`` are final after that decode. Block 0
+is flagged whatever its syndromes, because the transmitter need not have
+restarted its code at that frame.
 
 ``EXT_SCALE`` is written while the receive direction is stopped. A change
 while it runs takes effect at a slot that is not specified, and decoding
