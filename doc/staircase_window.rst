@@ -334,9 +334,8 @@ Carry columns                  2 columns of 512                 1,024
 Result registers               16 words                         16,352
 Column hold                    14 columns of 512                7,168
 Column write register          one tile column                  8,192
-Reject flags                   6 pairs of 512 components,       3,103
-                               their write register and one OR
-                               per pair
+Reject flags                   6 pairs of 512 components and    3,097
+                               their write register
 Final syndrome accumulators    2 sets of 512 x 32               32,768
 Egress read stages             D and G tile row, checked tile   32,059
                                row, hand-over registers
@@ -474,11 +473,8 @@ A component fails when its last decode rejected it or when its final
 syndrome or either parity row is non-zero as its block leaves. A rejection
 by the window for a correction of a known zero (section 7) counts as a
 rejection. A bit of row ``r`` and column ``c`` of block ``j`` lies in the row
-component ``(j, r)`` and the column component ``(j + 1, c + 2)``. A component
-that passes its checks holds no error or at least eight, so an error left by
-the decoder lies where a failed row component meets a failed column
-component, unless such a component has passed. The rows flagged are given
-in the following table.
+component ``(j, r)`` and the column component ``(j + 1, c + 2)``. The rows
+flagged are given in the following table.
 
 =====================================  =====================  ================
 Cause                                  Rows flagged           Complete after
@@ -490,24 +486,24 @@ Component ``(j, r)`` with a non-zero   row ``r`` of block     egress read of
 final syndrome or parity               ``j``                  its tile row
 Component ``(j + 1, c)``,              every row of block     window 0 of
 ``c`` = 2 to 479, rejected in its      ``j``                  period ``j + 5``
-last decode, while no component
-``(j, r)`` was rejected in its last
-decode
+last decode
 First block of a lock                  every row of block 0   lock
 =====================================  =====================  ================
 
-The third rule is the fall-back for a failed column component that meets no
-failed row component. It is decided before the first tile row of block
-``j`` leaves, when the final checks of its row components are not yet
-known, so it takes them as passing. This can only flag more rows than a
-rule that waited for the checks.
+Every row of a block holds a bit of every column component, so the third
+rule flags the whole block for one failed column component, whether or not
+row components of the block failed. A component that passes its checks
+holds no error or at least eight. A row component decoded into another
+codeword therefore passes with its errors, and only the failed column
+components through those errors flag its row. An error is left unflagged
+only when its row component passes and every column component through its
+wrong bits passed its last decode.
 
-The flagged rows and the post-FEC BER of ``make ber-stc BER_ARGS=--quick``
-(fixed-point inner decoder, 37,888 counted rows at each point) are given in
-the following table. They were measured with the earlier form of the third
-rule, which flagged the whole block for any failed column component whether
-or not a row component had failed, and they are therefore an upper bound of
-the rows flagged now.
+The third rule flags whole blocks near the threshold, which is a known
+weakness of the rule. The flagged rows and the post-FEC BER of ``make
+ber-stc BER_ARGS=--quick`` (fixed-point inner decoder, 37,888 counted rows
+at each point) were measured with this rule and are given in the following
+table.
 
 ======  ============  =============
 Es/N0   Rows flagged  Post-FEC BER
@@ -519,10 +515,9 @@ Es/N0   Rows flagged  Post-FEC BER
 14.0    3,595         1.10e-7
 ======  ============  =============
 
-With the earlier rule 58 % of the rows were flagged at 13.9 dB while 50 of
-18.1 million information bits were wrong, so a host beat was flagged far
-more often than it held an error. No row in error went unflagged in that
-run.
+At 13.9 dB 58 % of the rows are flagged while 50 of 18.1 million
+information bits are wrong, so a host beat is flagged far more often than
+it holds an error. No row in error went unflagged in this run.
 
 A component ``(j + 1, c)`` also holds bits of block ``j``, but its final
 syndrome is known only when block ``j + 1`` leaves. Like the braided late
@@ -542,13 +537,9 @@ with the tile row, 16 row flags and the block flag. Egress reads blocks in
 order, so every column contribution is in before a row completes its
 component.
 
-The block flag is formed in the tile stage from two ORs over the reject
-flags. One covers components 2 to 479 of pair ``j + 1``. The other covers
-all 512 components of pair ``j``, and it is kept for each of the six pair
-slots in a register that is loaded in every cycle. The flags of pair ``j``
-are final from period ``j + 4`` and are read in period ``j + 5``, so the
-register stage moves no result, and an assertion checks that the registered
-OR matches the flags at every egress read.
+The block flag is the OR of the reject flags of components 2 to 479 of
+pair ``j + 1``, formed in the tile stage, and it is also set for every tile
+row of the first block of a lock.
 
 Egress also forms the corrected-bit counts of interface section 7.6 for the
 staircase bits of each tile row it reads, from D and G of all 510 columns.

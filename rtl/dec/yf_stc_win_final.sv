@@ -69,21 +69,6 @@ module yf_stc_win_final
     end
   end
 
-  // Any reject of a pair, for the fall-back block flag. The flags of pair j
-  // are final from period j + 4 and egress of block j reads them in period
-  // j + 5, so a register stage costs nothing.
-  logic [STW_PAIR_SLOTS-1:0] reject_any_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      reject_any_r <= '0;
-    end else begin
-      for (int unsigned s = 0; s < STW_PAIR_SLOTS; s++) begin
-        reject_any_r[s] <= reject_r[s] != '0;
-      end
-    end
-  end
-
   // ===========================================================================
   // Read stage
   // ===========================================================================
@@ -167,8 +152,6 @@ module yf_stc_win_final
   block_row_t [STC_TILE-1:0] sign_rows;
   logic       [STC_TILE-1:0] syndrome_fail;
   logic       [STC_TILE-1:0] row_reject;
-  logic                      column_reject;
-  logic                      block_row_reject;
   logic                      block_reject;
 
   always_comb begin
@@ -179,22 +162,19 @@ module yf_stc_win_final
       front            = front_r[tile_block_r[0]][STC_TILE*tile_row_r+i];
       syndrome_fail[i] = (shift_remainder(front, STC_COLUMNS) ^ row_remainder(hard_rows[i])) != '0;
     end
-    row_reject       = '0;
-    column_reject    = 1'b0;
-    block_row_reject = 1'b0;
+    row_reject   = '0;
+    block_reject = 1'b0;
     for (int unsigned s = 0; s < STW_PAIR_SLOTS; s++) begin
       if (tile_slot_r == 3'(s)) begin
-        row_reject       = reject_r[s][STC_TILE*tile_row_r+:STC_TILE];
-        block_row_reject = reject_any_r[s];
+        row_reject = reject_r[s][STC_TILE*tile_row_r+:STC_TILE];
       end
+
+      // A failed column component flags the whole block even when row
+      // components failed, because a row decoded into another codeword passes.
       if (tile_next_slot_r == 3'(s)) begin
-        column_reject = reject_r[s][STC_ZERO_ROWS+STC_INFO_W-1:STC_ZERO_ROWS] != '0;
+        block_reject = reject_r[s][STC_ZERO_ROWS+STC_INFO_W-1:STC_ZERO_ROWS] != '0;
       end
     end
-
-    // A failed column component flags the whole block only when no row
-    // component of the block failed its last decode.
-    block_reject = column_reject && !block_row_reject;
   end
 
   always_ff @(posedge i_clk) begin
@@ -314,23 +294,6 @@ module yf_stc_win_final
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_tile_valid == read_history_r[STW_HANDOVER-1])
   else $error("yf_stc_win_final: tile row hand-over off its fixed cycle");
-
-  // the pair flags are settled when egress reads them
-  logic tile_slot_any;
-
-  always_comb begin
-    tile_slot_any = 1'b0;
-    for (int unsigned s = 0; s < STW_PAIR_SLOTS; s++) begin
-      if (tile_slot_r == 3'(s)) begin
-        tile_slot_any = reject_r[s] != '0;
-      end
-    end
-  end
-
-  a_reject_any_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tile_valid_r |-> tile_slot_any == block_row_reject)
-  else $error("yf_stc_win_final: reject flags of block %0d change during its egress", tile_block_r);
 
 `ifndef FORMAL
   a_outputs_known :
