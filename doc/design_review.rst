@@ -389,15 +389,12 @@ covers it.
        so at 13.9 dB 437,264 of 609,280 rows were flagged while 2,238 bits
        were wrong.
      - minor
-     - A failed row component flags its own row. A failed column component
-       flags the block whole only when no row component of the block failed
-       its last decode. Block 0 of a lock stays flagged whole
-       (interface section 9.5).
-     - ``stc_rx_errors`` checks the model's flags around two planted
-       4 x 4 patterns, one that flags exactly its rows and one that makes
-       the clean block before it take the fall-back, and compares the
-       design with the model. ``make ber-stc`` counts the rows under both
-       rules.
+     - A failed row component flagged its own row, and a failed column
+       component flagged the block whole only when no row component of the
+       block failed its last decode. Withdrawn for the fault of row 32, so
+       the earlier rule stands.
+     - ``make ber-stc`` gives the flagged rows of the earlier rule
+       (``doc/staircase_decoder.rst`` section 6).
    * - 32
      - Under the rule of row 31 a row component decoded into another
        codeword passes its checks, and it leaves unflagged when other row
@@ -406,11 +403,18 @@ covers it.
        3,385,000, floating point) in error at 13.85 dB, at a post-FEC BER
        of 6.1e-5 and 5.6e-5.
      - critical
-     - Open. The earlier whole-block flag covers both cases. A rule is
-       needed that ``make ber-stc`` shows leaves no row in error unflagged
-       at or below 1e-4. Listed among the known issues.
-     - ``make ber-stc`` fails such a point and prints the block, row,
-       wrong columns and failed components.
+     - The earlier rule is restored. Every row of a block is flagged when
+       the last decode of a column component holding information bits of
+       the block failed, whatever its row components, and a row is flagged
+       when its own component failed its last decode or its final checks
+       (interface section 9.5).
+     - ``yf_model.test_stc_flags``, run in the pre-command of
+       ``stc_rx_flag_replay``, replays both jobs in the model and fails if
+       either row is not in error or leaves unflagged. ``stc_rx_flag_replay``
+       replays the fixed-point frames at the top level and checks that the
+       design flags every host beat of row 7 of block 31. ``make ber-stc``
+       fails a point at or below 1e-4 that leaves a row in error unflagged,
+       and prints the block, row, wrong columns and failed components.
    * - 33
      - ``rx_counters`` failed in the coverage build with a flagged host
        beat that the model left unflagged. Two host beats completed four

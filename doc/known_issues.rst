@@ -20,29 +20,19 @@ the same reason there.
 
    * - Item
      - Reason
-   * - Staircase rows in error without a flag
-     - Data corruption, release-blocking. A row component decoded into
-       another codeword passes its checks, and under the flag rule of
-       interface section 9.5 it leaves without a flag when other row
-       components of its block failed, because the fall-back to the whole
-       block is then not taken. ``make ber-stc`` leaves one such row at
-       13.85 dB in each variant, where the post-FEC BER is 6.1e-5 (fixed
-       point, seed 3,385,003, block 31, row 7, wrong columns 255, 275 and
-       327) and 5.6e-5 (floating point, seed 3,385,000, block 17, row 292),
-       and it fails that point. The earlier rule, which flagged a block
-       whole for any failed column component holding its information bits,
-       left no row in error unflagged at any point of the same run, but
-       flagged 437,264 of 609,280 rows at 13.9 dB against 99,285 now
-       (``doc/staircase_decoder.rst`` section 6).
    * - Staircase egress at the end of a lock
      - The staircase egress sends the host beats of each tile row as one
-       burst after a wait counted in frame beats, and ``stc_rx_clean``
-       checks interface section 9.6 with 10 percent line gaps. The window
-       reads the last blocks of a lock out earlier than in steady state,
-       so the tile rows of that last frame could get other waits than the
-       same positions of earlier frames, which ``a_burst_on_time`` would
-       report. This was found by reasoning. Every test ends a lock with a
-       flush, after which every cycle is a send slot.
+       burst after a wait counted in frame beats. ``stc_rx_los_end`` ends a
+       lock by the LOS timeout at frame beat 1,133 of its fourth frame, with
+       10 percent line gaps and the line running on after the outage. The
+       1,411 host beats of the third frame that leave before the LOS keep
+       the latency of their positions in the two frames before (20 to 35
+       cycles after the egress read), and ``a_burst_on_time`` holds
+       (``make test ONLY=stc_rx_los_end``). Only this one end of a lock is
+       run with gaps. A lock ended by FAW misses or by a flush in another
+       phase of the frame is not run with gaps, and the tile rows that
+       would be read after the LOS are dropped by the flush, so they are
+       never measured.
    * - Staircase window proof
      - ``formal/stc_win`` proves the pointer order and the accesses found
        one beat ahead for the macro registers on the timing module alone.
