@@ -924,6 +924,11 @@ only, because its bits in block ``j`` are final after that decode. Block 0
 is flagged whatever its syndromes, because the transmitter need not have
 restarted its code at that frame.
 
+Near the threshold most flagged rows hold no error, as the fixed-point run
+of ``make ber-stc`` flags 72, 29, 9.4 and 0.74 percent of the rows at 13.9,
+13.95, 14.0 and 14.1 dB while 0.31, 0.068, 0.018 and 0.0026 percent are in
+error (``doc/staircase_decoder.rst`` section 6).
+
 ``EXT_SCALE`` is written while the receive direction is stopped. A change
 while it runs takes effect at a slot that is not specified, and decoding
 across the change is not compared with the model.

@@ -312,89 +312,82 @@ rejected and changes nothing, because those bits are known to be zero.
 
 The rows are flagged by the rule of interface section 9.5. A row is flagged
 when its component's last decode failed, or when the component is no
-codeword as its block leaves. Every row of a block is flagged when a column
-component holding information bits of the block failed its last decode and
-no row component of the block did (the fall-back). The same decisions are
-also counted under the earlier rule, which flagged every row of a block
-whenever such a column component failed, whatever its row components.
-Errors are counted in the information bits of the blocks that leave the
-window, and the first six blocks of every run are left out because they
+codeword as its block leaves, and every row of a block is flagged when a
+column component holding information bits of the block failed its last
+decode. Errors are counted in the information bits of the blocks that leave
+the window, and the first six blocks of every run are left out because they
 start from the zero block. A row is in error when one of its information
 bits is wrong, and unflagged when it is in error and carries no flag. A
 point whose post-FEC BER is at or below 1e-4 and that leaves a row in error
-unflagged under the present rule fails the run.
+unflagged fails the run.
 
-The post-FEC BER of the full run is given in the following table. The
-pre-FEC BER counts line bits of the wrong sign, and the inner BER staircase
-bits in error after the Chase decoder. All columns except the
-floating-point post-FEC BER belong to the fixed-point inner decoder. The
-floating-point variant decodes the same frames from the unquantised LLRs.
+The post-FEC BER of ``make ber-stc BER_ARGS="--workers 3"`` is given in the
+following table. The seeds of a job depend on the number of workers, so a
+run with two workers decodes other frames. The pre-FEC BER counts line bits
+of the wrong sign, and the inner BER staircase bits in error after the Chase
+decoder. All columns except the floating-point post-FEC BER belong to the
+fixed-point inner decoder. The floating-point variant decodes the same
+frames from the unquantised LLRs.
 
-=======  ========  ========  ===========  =======  ============  ============
-Es/N0    Pre-FEC   Inner     Information  Errors   Post-FEC BER  Post-FEC BER
-(dB)     BER       BER       bits                  (fixed)       (float)
-=======  ========  ========  ===========  =======  ============  ============
-13.60    1.22e-2   5.07e-3   83,210,240   292,340  3.51e-3       3.48e-3
-13.70    1.15e-2   4.28e-3   83,210,240   170,869  2.05e-3       2.05e-3
-13.75    1.11e-2   3.95e-3   83,210,240   111,762  1.34e-3       1.29e-3
-13.80    1.08e-2   3.61e-3   83,210,240   42,022   5.05e-4       4.72e-4
-13.85    1.04e-2   3.30e-3   83,210,240   5,084    6.11e-5       5.60e-5
-13.90    1.01e-2   3.03e-3   291,235,840  2,238    7.68e-6       7.25e-6
-13.95    9.77e-3   2.75e-3   332,840,960  505      1.52e-6       1.17e-6
-14.00    9.46e-3   2.51e-3   332,840,960  140      4.21e-7       3.58e-7
-14.10    8.84e-3   2.06e-3   332,840,960  19       5.71e-8       2.70e-8
-=======  ========  ========  ===========  =======  ============  ============
+=====  =======  =======  ===========  =======  ============  ============
+Es/N0  Pre-FEC  Inner    Information  Errors   Post-FEC BER  Post-FEC BER
+(dB)   BER      BER      bits                  (fixed)       (float)
+=====  =======  =======  ===========  =======  ============  ============
+13.60  1.22e-2  5.07e-3  124,815,360  438,504  3.51e-3       not run
+13.70  1.15e-2  4.28e-3  124,815,360  258,231  2.07e-3       not run
+13.75  1.11e-2  3.94e-3  124,815,360  166,749  1.34e-3       not run
+13.80  1.08e-2  3.61e-3  124,815,360  62,338   4.99e-4       not run
+13.85  1.04e-2  3.30e-3  124,815,360  6,919    5.54e-5       not run
+13.90  1.01e-2  3.03e-3  312,038,400  2,367    7.59e-6       not run
+13.95  9.77e-3  2.75e-3  499,261,440  727      1.46e-6       not run
+14.00  9.46e-3  2.51e-3  499,261,440  184      3.69e-7       not run
+14.10  8.84e-3  2.06e-3  499,261,440  27       5.41e-8       not run
+=====  =======  =======  ===========  =======  ============  ============
 
-The post-FEC BER reaches 1e-4 at 13.84 dB with both the fixed-point and the
-floating-point inner decoder (13.838 and 13.836 dB by log-linear
-interpolation).
+The post-FEC BER reaches 1e-4 at 13.837 dB with the fixed-point inner
+decoder, by log-linear interpolation.
 
-The rows of the same run are given in the following table, for the
-fixed-point variant under both rules and for the floating-point variant
-under the present rule. Each point holds one row per 478 information bits.
-The whole blocks are the blocks that the present rule flags by the
-fall-back.
+The rows of the same run are given in the following table, for both
+variants. Each point holds one row per 478 information bits. The whole blocks are the blocks flagged
+whole for a failed column component.
 
-=======  =========  =========  =========  =========  =========  ======  ==========
-Es/N0    Rows in    Flagged    Unflagged  Flagged    Unflagged  Whole   Unflagged
-(dB)     error      (present)  (present)  (earlier)  (earlier)  blocks  (float,
-                                                                        present)
-=======  =========  =========  =========  =========  =========  ======  ==========
-13.60    78,880     97,233     1,868      174,080    0          0       1,729
-13.70    55,119     66,614     799        174,080    0          0       780
-13.75    40,872     48,505     395        174,080    0          0       343
-13.80    19,257     22,890     63         174,080    0          0       66
-13.85    3,274      7,695      1          168,982    0          6       1
-13.90    1,933      99,285     0          437,264    0          187     0
-13.95    491        116,625    0          201,211    0          226     0
-14.00    139        51,930     0          64,686     0          101     0
-14.10    19         5,657      0          5,657      0          11      0
-=======  =========  =========  =========  =========  =========  ======  ==========
+=====  =======  =======  =========  ======  =======  =======  =========
+Es/N0  Rows in  Flagged  Unflagged  Whole   Rows in  Flagged  Unflagged
+(dB)   error                        blocks  error    (float)  (float)
+                                            (float)
+=====  =======  =======  =========  ======  =======  =======  =========
+13.60  118,111  261,120  0          510     not run  not run  not run
+13.70  83,145   261,120  0          510     not run  not run  not run
+13.75  61,063   261,120  0          510     not run  not run  not run
+13.80  28,784   261,120  0          510     not run  not run  not run
+13.85  4,536    253,989  0          496     not run  not run  not run
+13.90  2,034    466,982  0          911     not run  not run  not run
+13.95  707      299,215  0          583     not run  not run  not run
+14.00  183      98,044   0          191     not run  not run  not run
+14.10  27       7,710    0          15      not run  not run  not run
+=====  =======  =======  =========  ======  =======  =======  =========
 
-The earlier rule left no row in error unflagged in either variant. The
-present rule flags far fewer rows at and below 13.85 dB. Above it most of
-its flagged rows come from the fall-back, which is taken whenever column
-components of a block fail while none of its row components does (95,744
-of the 99,285 flagged rows at 13.9 dB).
+No point of the fixed-point variant leaves a row in error unflagged. The
+floating-point variant had not finished when this section was written.
 
-The present rule leaves a row in error unflagged at 13.85 dB in both
-variants, where the post-FEC BER is below 1e-4, so ``make ber-stc`` fails.
-In the fixed-point run it is row 7 of block 31 of the job with seed
-3,385,003, with information bits 255, 275 and 327 wrong. In the
-floating-point run it is row 292 of block 17 of the job with seed
-3,385,000, with information bits 295, 311, 335 and 371 wrong. In both the
-row component was decoded into another codeword, so its last decode passed
-and its final decisions pass the checks of section 5.1. Column components
-holding its wrong bits failed their last decode, but other row components
-of the block failed too (36 and 15 of them), so the fall-back was not taken.
-The earlier rule flags both blocks whole. Below 13.85 dB such rows are
-common under the present rule, because errors and corrections of a
-component can add up to another codeword.
+Near the threshold a column component of most blocks fails, so the flag
+covers far more rows than are in error. At 13.9 dB 466,982 rows are
+flagged in the fixed-point variant while 2,034 are in error.
+
+A rule that flagged a block whole only when none of its row components
+failed flagged 99,285 rows at 13.9 dB against 437,264 under the rule above,
+in an earlier run of ``make ber-stc`` with two workers, but it left a row
+in error without a flag at 13.85 dB in each variant, where the post-FEC BER
+is below 1e-4. In the fixed-point variant it was row 7 of block 31 of the
+job with seed 3,385,003, with information bits 255, 275 and 327 wrong, and
+in the floating-point variant row 292 of block 17 of the job with seed
+3,385,000, with information bits 295, 311, 335 and 371 wrong. In both the row component was decoded
+into another codeword, so its last decode passed and its final decisions
+pass the checks of section 5.1, while the column components through its
+wrong bits failed and other row components of the block failed too (36 and
+15 of them). ``yf_model.test_stc_flags`` decodes both jobs and fails unless
+each row is in error and flagged, and ``stc_rx_flag_replay`` replays the
+fixed-point job on the design (design review row 32).
 
 ``BER_ARGS=--quick`` measures four points from 13.7 to 14.0 dB on 18 million
-information bits each. The full run took 75 minutes on two cores of a
-shared machine under heavy load.
-``make ber-stc BER_ARGS="--quick --workers 1 --points 13.8 13.85 13.9 13.95
-14.0"`` measures 9.1 million information bits at each point, and it finds
-the floating-point row of block 17 above at 13.85 dB, where its post-FEC
-BER is 4.9e-5.
+information bits each with the default two workers.
