@@ -333,42 +333,44 @@ frames from the unquantised LLRs.
 Es/N0  Pre-FEC  Inner    Information  Errors   Post-FEC BER  Post-FEC BER
 (dB)   BER      BER      bits                  (fixed)       (float)
 =====  =======  =======  ===========  =======  ============  ============
-13.60  1.22e-2  5.07e-3  124,815,360  438,504  3.51e-3       not run
-13.70  1.15e-2  4.28e-3  124,815,360  258,231  2.07e-3       not run
-13.75  1.11e-2  3.94e-3  124,815,360  166,749  1.34e-3       not run
-13.80  1.08e-2  3.61e-3  124,815,360  62,338   4.99e-4       not run
-13.85  1.04e-2  3.30e-3  124,815,360  6,919    5.54e-5       not run
-13.90  1.01e-2  3.03e-3  312,038,400  2,367    7.59e-6       not run
-13.95  9.77e-3  2.75e-3  499,261,440  727      1.46e-6       not run
-14.00  9.46e-3  2.51e-3  499,261,440  184      3.69e-7       not run
-14.10  8.84e-3  2.06e-3  499,261,440  27       5.41e-8       not run
+13.60  1.22e-2  5.07e-3  124,815,360  438,504  3.51e-3       3.50e-3
+13.70  1.15e-2  4.28e-3  124,815,360  258,231  2.07e-3       2.07e-3
+13.75  1.11e-2  3.94e-3  124,815,360  166,749  1.34e-3       1.29e-3
+13.80  1.08e-2  3.61e-3  124,815,360  62,338   4.99e-4       4.73e-4
+13.85  1.04e-2  3.30e-3  124,815,360  6,919    5.54e-5       5.21e-5
+13.90  1.01e-2  3.03e-3  312,038,400  2,367    7.59e-6       7.12e-6
+13.95  9.77e-3  2.75e-3  499,261,440  727      1.46e-6       1.17e-6
+14.00  9.46e-3  2.51e-3  499,261,440  184      3.69e-7       3.45e-7
+14.10  8.84e-3  2.06e-3  499,261,440  27       5.41e-8       3.00e-8
 =====  =======  =======  ===========  =======  ============  ============
 
-The post-FEC BER reaches 1e-4 at 13.837 dB with the fixed-point inner
-decoder, by log-linear interpolation.
+The post-FEC BER reaches 1e-4 at 13.84 dB with both the fixed-point and the
+floating-point inner decoder (13.837 and 13.835 dB by log-linear
+interpolation).
 
 The rows of the same run are given in the following table, for both
-variants. Each point holds one row per 478 information bits. The whole blocks are the blocks flagged
-whole for a failed column component.
+variants. Each point holds one row per 478 information bits. The whole
+blocks are the blocks of the fixed-point variant flagged whole for a failed
+column component.
 
 =====  =======  =======  =========  ======  =======  =======  =========
 Es/N0  Rows in  Flagged  Unflagged  Whole   Rows in  Flagged  Unflagged
 (dB)   error                        blocks  error    (float)  (float)
                                             (float)
 =====  =======  =======  =========  ======  =======  =======  =========
-13.60  118,111  261,120  0          510     not run  not run  not run
-13.70  83,145   261,120  0          510     not run  not run  not run
-13.75  61,063   261,120  0          510     not run  not run  not run
-13.80  28,784   261,120  0          510     not run  not run  not run
-13.85  4,536    253,989  0          496     not run  not run  not run
-13.90  2,034    466,982  0          911     not run  not run  not run
-13.95  707      299,215  0          583     not run  not run  not run
-14.00  183      98,044   0          191     not run  not run  not run
-14.10  27       7,710    0          15      not run  not run  not run
+13.60  118,111  261,120  0          510     115,982  261,120  0
+13.70  83,145   261,120  0          510     82,044   261,120  0
+13.75  61,063   261,120  0          510     58,814   261,120  0
+13.80  28,784   261,120  0          510     27,123   261,120  0
+13.85  4,536    253,989  0          496     4,318    250,430  0
+13.90  2,034    466,982  0          911     1,879    438,779  0
+13.95  707      299,215  0          583     561      288,408  0
+14.00  183      98,044   0          191     169      92,406   0
+14.10  27       7,710    0          15      15       6,165    0
 =====  =======  =======  =========  ======  =======  =======  =========
 
-No point of the fixed-point variant leaves a row in error unflagged. The
-floating-point variant had not finished when this section was written.
+No point leaves a row in error unflagged in either variant, so the run
+passes.
 
 Near the threshold a column component of most blocks fails, so the flag
 covers far more rows than are in error. At 13.9 dB 466,982 rows are
@@ -390,4 +392,5 @@ each row is in error and flagged, and ``stc_rx_flag_replay`` replays the
 fixed-point job on the design (design review row 32).
 
 ``BER_ARGS=--quick`` measures four points from 13.7 to 14.0 dB on 18 million
-information bits each with the default two workers.
+information bits each with the default two workers. The full run took 5,623 s
+with three workers on a shared machine.
