@@ -383,14 +383,15 @@ in error without a flag at 13.85 dB in each variant, where the post-FEC BER
 is below 1e-4. In the fixed-point variant it was row 7 of block 31 of the
 job with seed 3,385,003, with information bits 255, 275 and 327 wrong, and
 in the floating-point variant row 292 of block 17 of the job with seed
-3,385,000, with information bits 295, 311, 335 and 371 wrong. In both the row component was decoded
-into another codeword, so its last decode passed and its final decisions
-pass the checks of section 5.1, while the column components through its
-wrong bits failed and other row components of the block failed too (36 and
-15 of them). ``yf_model.test_stc_flags`` decodes both jobs and fails unless
-each row is in error and flagged, and ``stc_rx_flag_replay`` replays the
-fixed-point job on the design (design review row 32).
+3,385,000, with information bits 295, 311, 335 and 371 wrong. In both the
+row component was decoded into another codeword, so its last decode passed
+and its final decisions pass the checks of section 5.1, while the column
+components through its wrong bits failed and other row components of the
+block failed too (36 and 15 of them). ``yf_model.test_stc_flags`` decodes
+both jobs and fails unless each row is in error and flagged, and
+``stc_rx_flag_replay`` replays the fixed-point job on the design (design
+review row 32).
 
 ``BER_ARGS=--quick`` measures four points from 13.7 to 14.0 dB on 18 million
-information bits each with the default two workers. The full run took 5,623 s
-with three workers on a shared machine.
+information bits each with the default two workers. The full run took
+5,623 s with three workers on a shared machine.
