@@ -293,15 +293,20 @@ every beat that the registered accesses equal those found from the state
 of the beat.
 
 The row write drives the macros from the result registers through the
-rotation and the source select, with no register between. The write data of
-the arrival come from the ring half of the waiting tile row in the same way.
-A tile row that completes in beat ``b`` can be written in beat ``b + 1``, so
-its data are not known a beat ahead. The column write of tile column ``u``
-needs the results of issues ``u`` and ``u + 1``, because columns
-``16u + 14`` and ``16u + 15`` belong to components ``16u + 16`` and
+rotation and the source select, with no register between, and the decisions
+of the arrival reach D from the ring half of the waiting tile row in the
+same way. The signs of the arrival are registered at each G macro. A tile
+row that completes in beat ``b`` can be written in beat ``b + 1``, so the
+arrival hands over the sign tiles of the waiting tile row as they will be
+after the beat, taken from the next values of the sign ring and of its half
+copies, and each G macro loads them in the beat before its write. An
+assertion of ``yf_stc_win_arrival`` checks in every beat that the tiles
+found a beat ahead equal those of the ring. The column write of tile
+column ``u`` needs the results of issues ``u`` and ``u + 1``, because
+columns ``16u + 14`` and ``16u + 15`` belong to components ``16u + 16`` and
 ``16u + 17``. The column hold register keeps the 14 other columns of issue
-``u`` for one issue. The round trip, from the read of a tile to its write, is 9 beats for
-a row and 11 to 13 beats for a column.
+``u`` for one issue. The round trip, from the read of a tile to its write,
+is 9 beats for a row and 11 to 13 beats for a column.
 
 5.2 Registers outside the RAMs
 ------------------------------
@@ -329,6 +334,8 @@ Macro registers                enable, write, address and       1,743
                                source of 128 D macros, enable,
                                write and address of 32 G
                                macros, three rotations
+G write data                   one tile of signs for each of    8,192
+                               the 32 G macros
 Read registers                 tile row and tile column         16,384
 Carry columns                  2 columns of 512                 1,024
 Result registers               16 words                         16,352

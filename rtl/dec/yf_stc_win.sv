@@ -55,29 +55,29 @@ module yf_stc_win
   logic                             hard_half;
   logic                             sign_half;
   tile_line_t                       hard_tiles;
-  tile_line_t                       sign_tiles;
+  tile_line_t                       next_sign_tiles;
   logic       [7:0][STC_TILE_COUNT_W-1:0] parity_ones;
   logic       [7:0][STC_TILE_COUNT_W-1:0] parity_zeros;
 
   yf_stc_win_arrival u_arrival (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_beat        (i_beat),
-      .i_flush       (i_flush),
-      .i_first       (i_first),
-      .i_index       (i_index),
-      .i_valid       (i_valid),
-      .i_sign        (i_sign),
-      .i_ham_valid   (i_ham_valid),
-      .i_ham_word    (i_ham_word),
-      .o_complete    (complete),
-      .o_complete_row(complete_row),
-      .i_hard_half   (hard_half),
-      .i_sign_half   (sign_half),
-      .o_hard_tiles  (hard_tiles),
-      .o_sign_tiles  (sign_tiles),
-      .o_parity_ones (parity_ones),
-      .o_parity_zeros(parity_zeros)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_beat           (i_beat),
+      .i_flush          (i_flush),
+      .i_first          (i_first),
+      .i_index          (i_index),
+      .i_valid          (i_valid),
+      .i_sign           (i_sign),
+      .i_ham_valid      (i_ham_valid),
+      .i_ham_word       (i_ham_word),
+      .o_complete       (complete),
+      .o_complete_row   (complete_row),
+      .i_hard_half      (hard_half),
+      .i_sign_half      (sign_half),
+      .o_hard_tiles     (hard_tiles),
+      .o_next_sign_tiles(next_sign_tiles),
+      .o_parity_ones    (parity_ones),
+      .o_parity_zeros   (parity_zeros)
   );
 
   // ===========================================================================
@@ -125,7 +125,7 @@ module yf_stc_win
       .i_row_write_tiles   (row_write_tiles),
       .i_column_write_tiles(column_write_tiles),
       .i_hard_write_tiles  (hard_tiles),
-      .i_sign_write_tiles  (sign_tiles),
+      .i_next_sign_tiles   (next_sign_tiles),
       .o_hard              (hard),
       .o_sign              (sign)
   );

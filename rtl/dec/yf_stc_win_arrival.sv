@@ -24,7 +24,7 @@ module yf_stc_win_arrival
     input  logic                                         i_hard_half,
     input  logic                                         i_sign_half,
     output tile_line_t                                   o_hard_tiles,
-    output tile_line_t                                   o_sign_tiles,
+    output tile_line_t                                   o_next_sign_tiles,
     // corrected parity and pad bits of each block position
     output logic [                 7:0][STC_TILE_COUNT_W-1:0] o_parity_ones,
     output logic [                 7:0][STC_TILE_COUNT_W-1:0] o_parity_zeros
@@ -256,10 +256,15 @@ module yf_stc_win_arrival
     end
   end
 
+  // sign ring after this beat
+  logic [STW_RING_W-1:0] ring_sign_nxt;
+
+  assign ring_sign_nxt = hold_valid_r ? (ring_sign_r & ~place_mask) | place_sign : ring_sign_r;
+
   always_ff @(posedge i_clk) begin
     if (i_beat && hold_valid_r) begin
       ring_hard_r <= (ring_hard_r & ~place_mask) | place_hard;
-      ring_sign_r <= (ring_sign_r & ~place_mask) | place_sign;
+      ring_sign_r <= ring_sign_nxt;
     end
   end
 
@@ -286,17 +291,23 @@ module yf_stc_win_arrival
     end
   end
 
-  tile_line_t [1:0] hard_halves;
-  tile_line_t [1:0] sign_halves;
+  // The G write data are registered at the macros a beat ahead, so the sign
+  // tiles are taken from the ring and half copies as they will be after this
+  // beat. A tile row can be written in the beat after it completes.
+  logic       [STW_TILES-1:0] sign_half_nxt;
+  tile_line_t [          1:0] hard_halves;
+  tile_line_t [          1:0] sign_halves;
+
+  assign sign_half_nxt = complete ? {STW_TILES{row_base[0]}} : sign_half_r;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
       hard_halves[h] = row_to_tiles(ring_hard_r[STW_ROW_W*h+:STW_ROW_W]);
-      sign_halves[h] = row_to_tiles(ring_sign_r[STW_ROW_W*h+:STW_ROW_W]);
+      sign_halves[h] = row_to_tiles(ring_sign_nxt[STW_ROW_W*h+:STW_ROW_W]);
     end
     for (int unsigned u = 0; u < STW_TILES; u++) begin
-      o_hard_tiles[u] = hard_halves[hard_half_r[u]][u];
-      o_sign_tiles[u] = sign_halves[sign_half_r[u]][u];
+      o_hard_tiles[u]      = hard_halves[hard_half_r[u]][u];
+      o_next_sign_tiles[u] = sign_halves[sign_half_nxt[u]][u];
     end
   end
 
@@ -443,6 +454,40 @@ module yf_stc_win_arrival
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hard_half_r == {STW_TILES{i_hard_half}} && sign_half_r == {STW_TILES{i_sign_half}})
   else $error("yf_stc_win_arrival: ring half copies differ from the waiting tile rows");
+
+  // sign tiles found a beat ahead against the ring
+  tile_line_t [1:0] check_halves;
+  tile_line_t       check_tiles;
+  tile_line_t       check_ahead_r;
+  logic             check_valid_r;
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      check_halves[h] = row_to_tiles(ring_sign_r[STW_ROW_W*h+:STW_ROW_W]);
+    end
+    for (int unsigned u = 0; u < STW_TILES; u++) begin
+      check_tiles[u] = check_halves[sign_half_r[u]][u];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      check_valid_r <= 1'b0;
+    end else if (i_beat) begin
+      check_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat) begin
+      check_ahead_r <= o_next_sign_tiles;
+    end
+  end
+
+  a_sign_tiles_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_beat && check_valid_r |-> check_ahead_r === check_tiles)
+  else $error("yf_stc_win_arrival: sign tiles found a beat ahead differ from the ring");
 
 `ifndef FORMAL
   a_pending_known :

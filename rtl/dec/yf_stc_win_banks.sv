@@ -18,7 +18,8 @@ module yf_stc_win_banks
     input  tile_line_t                           i_row_write_tiles,
     input  tile_line_t                           i_column_write_tiles,
     input  tile_line_t                           i_hard_write_tiles,
-    input  tile_line_t                           i_sign_write_tiles,
+    // G write data of the next beat
+    input  tile_line_t                           i_next_sign_tiles,
     output tile_t      [STW_TILES-1:0][1:0][1:0] o_hard,
     output tile_line_t                           o_sign
 );
@@ -212,9 +213,10 @@ module yf_stc_win_banks
       {i_next.sign_write.block, i_next.sign_write.index} :
       {i_next.sign_read.block, i_next.sign_read.index};
 
-  logic [STW_TILES-1:0]                   sign_enable_r;
-  logic [STW_TILES-1:0]                   sign_write_r;
-  logic [STW_TILES-1:0][STW_G_ADDR_W-1:0] sign_addr_r;
+  logic       [STW_TILES-1:0]                   sign_enable_r;
+  logic       [STW_TILES-1:0]                   sign_write_r;
+  logic       [STW_TILES-1:0][STW_G_ADDR_W-1:0] sign_addr_r;
+  tile_line_t                                   sign_data_r;
 
   (* keep *)
   always_ff @(posedge i_clk) begin
@@ -233,6 +235,13 @@ module yf_stc_win_banks
     end
   end
 
+  // write data, loaded only for a write
+  always_ff @(posedge i_clk) begin
+    if (i_beat && i_next.sign_write.enable) begin
+      sign_data_r <= i_next_sign_tiles;
+    end
+  end
+
   for (genvar u = 0; u < STW_TILES; u++) begin : g_sign
     yf_ram_1p #(
         .WIDTH(STW_TILE_W),
@@ -243,7 +252,7 @@ module yf_stc_win_banks
         .i_enable    (i_rst_n && i_beat && sign_enable_r[u]),
         .i_write     (sign_write_r[u]),
         .i_addr      (sign_addr_r[u]),
-        .i_write_data(i_sign_write_tiles[u]),
+        .i_write_data(sign_data_r[u]),
         .o_read_data (o_sign[u])
     );
   end
