@@ -116,7 +116,10 @@ the same reason there.
        fault that the FIFO had. The layout estimate of the lane meets the
        clock by 29 ps. ``yf_ingress`` meets the clock by 0.6 ps. The
        decode and final parts of the staircase window were not synthesized
-       again after their changes.
+       again after their changes. The loss-of-signal output of
+       ``yf_rxfrm_pilot`` now leaves a register, and its layout meets setup
+       at WC by 95.0 ps and hold at BC by 15.0 ps (``make
+       pnr-yf_rxfrm_pilot``), where it missed setup by 41.6 ps.
    * - Whole-design timing
      - ``make synth`` times each budgeted box as a cell whose arcs hold its
        port budgets, and the lane now has a summary at both corners. The
@@ -198,13 +201,10 @@ the same reason there.
        ``make ber-window`` exits with 1. The case has not been analysed or
        run on the RTL, and the fixed-point model left none.
    * - Layout
-     - ``make pnr`` laid out ten units (``syn/README.rst`` section 9). Eight
-       meet every sign-off condition. ``yf_rxfrm_pilot`` misses setup at WC
-       by 41.6 ps on the path from ``i_window`` to ``o_los``, which has no
-       register and keeps 0.2 of the period as a unit alone, and
-       ``yf_rxfrm_words`` misses hold at BC by 93.1 ps, because every one of
-       its 5,635 output registers needs hold delay and the repair filled
-       the core. ``yf_rxfrm_corr``, ``yf_egress``, ``yf_ham_sd``,
+     - ``make pnr`` laid out ten units (``syn/README.rst`` section 9). Nine
+       meet every sign-off condition. ``yf_rxfrm_words`` misses hold at BC
+       by 93.1 ps, because every one of its 5,635 output registers needs
+       hold delay and the repair filled the core. ``yf_rxfrm_corr``, ``yf_egress``, ``yf_ham_sd``,
        ``yf_bch_hd_stc``, ``yf_brd_enc``, ``yf_stc_enc`` and the window parts
        were not laid out, and the logic around the units (framer shell,
        lane shell, windows, decoders, top) is laid out by no run. Hold

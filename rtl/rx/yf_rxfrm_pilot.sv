@@ -81,47 +81,39 @@ module yf_rxfrm_pilot
     assign bad[i]   = expected[i] ? !negative : negative || zero;
   end
 
-  logic [BAD_W-1:0] bad_count_r;
-  logic             beat_r;
-  logic             window_start_r;
-
-  always_ff @(posedge i_clk) begin
-    bad_count_r <= BAD_W'($countones(bad));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      beat_r         <= 1'b0;
-      window_start_r <= 1'b0;
-    end else begin
-      beat_r         <= i_beat;
-      window_start_r <= i_window_start;
-    end
-  end
-
   // ===========================================================================
   // Windows
   // ===========================================================================
-  // need_r holds what the window still lacks to reach the threshold, which
-  // keeps the adder out of the path to o_los. A window of 0 counts 256 beats.
+  // need_r holds what the window still lacks to reach the threshold, so the
+  // count of a beat is only compared. The compare is made in the beat itself
+  // and o_los leaves from a register in the cycle after it. A window of 0
+  // counts 256 beats.
+  logic [            BAD_W-1:0] bad_count;
   logic [   PILOT_WINDOW_W-1:0] position_r;
   logic [PILOT_THRESHOLD_W-1:0] need_r;
+  logic                         los_r;
   logic                         new_window;
   logic [PILOT_THRESHOLD_W-1:0] need;
 
-  assign new_window = window_start_r || position_r == i_window - PILOT_WINDOW_W'(1);
+  assign bad_count  = BAD_W'($countones(bad));
+  assign new_window = i_window_start || position_r == i_window - PILOT_WINDOW_W'(1);
   assign need       = new_window ? i_threshold : need_r;
-  assign o_los      = beat_r && PILOT_THRESHOLD_W'(bad_count_r) >= need;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       position_r <= '0;
       need_r     <= '0;
-    end else if (beat_r) begin
-      position_r <= new_window ? '0 : position_r + PILOT_WINDOW_W'(1);
-      need_r     <= need - PILOT_THRESHOLD_W'(bad_count_r);
+      los_r      <= 1'b0;
+    end else begin
+      los_r <= i_beat && PILOT_THRESHOLD_W'(bad_count) >= need;
+      if (i_beat) begin
+        position_r <= new_window ? '0 : position_r + PILOT_WINDOW_W'(1);
+        need_r     <= need - PILOT_THRESHOLD_W'(bad_count);
+      end
     end
   end
+
+  assign o_los = los_r;
 
   // ===========================================================================
   // Assertions
@@ -131,9 +123,8 @@ module yf_rxfrm_pilot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_first |-> i_beat);
   a_window_start_is_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> i_beat);
-  a_need_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_r && !o_los && !new_window |->
-      need_r != '0);
+  a_los_after_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_los |-> $past(i_beat));
 `endif
 
 endmodule
