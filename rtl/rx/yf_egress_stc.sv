@@ -55,8 +55,12 @@ module yf_egress_stc
   // bit WORD_W is the flag
   typedef logic [WORD_W:0] word_t;
 
+  // fill of the host beat ahead of the tile row and the host beats that it
+  // completes, both taken at its acceptance
   typedef struct packed {
-    logic                  first;
+    logic                   first;
+    logic  [    FILL_W-1:0] fill;
+    logic  [   BEATS_W-1:0] beats;
     word_t [TILE_WORDS-1:0] words;
   } tile_t;
 
@@ -160,17 +164,19 @@ module yf_egress_stc
 
   // host beats completed by an accepted tile row
   logic [ FILL_W-1:0] accept_fill_r;
+  logic [ FILL_W-1:0] fill_ahead;
   logic [BEATS_W-1:0] accept_beats;
 
-  assign accept_beats = (accept_fill_r >= EIGHT_BEAT_FILL && !i_tile_first)
-      ? BEATS_HIGH
-      : BEATS_LOW;
+  assign fill_ahead    = i_tile_first ? '0 : accept_fill_r;
+  assign accept_beats  = (fill_ahead >= EIGHT_BEAT_FILL) ? BEATS_HIGH : BEATS_LOW;
+  assign arrival.fill  = fill_ahead;
+  assign arrival.beats = accept_beats;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       accept_fill_r <= '0;
     end else if (accept) begin
-      accept_fill_r <= i_tile_first ? TILE_STEP : accept_fill_r + TILE_STEP;
+      accept_fill_r <= fill_ahead + TILE_STEP;
     end
   end
 
@@ -251,11 +257,11 @@ module yf_egress_stc
   // ===========================================================================
   // Control
   // ===========================================================================
-  // fill_r counts the words of the incomplete host beat, offset_r places the
-  // first of them in the window and beats_left_r counts the complete host
-  // beats of the stream still to be sent. The next tile row is loaded in the
-  // cycle that sends the last of them, so bursts can follow back to back.
-  logic [   FILL_W-1:0] fill_r;
+  // offset_r places the words of the incomplete host beat in the window, and
+  // beats_left_r counts the complete host beats of the stream still to be
+  // sent. Both come from the fill taken at acceptance. The next tile row is
+  // loaded in the cycle that sends the last of them, so bursts can follow
+  // back to back.
   logic [   FILL_W-1:0] offset_r;
   logic [  BEATS_W-1:0] beats_left_r;
   logic                 tile_start_r;
@@ -271,16 +277,14 @@ module yf_egress_stc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      fill_r        <= '0;
       offset_r      <= '0;
       beats_left_r  <= '0;
       tile_start_r  <= 1'b0;
       frame_start_r <= 1'b0;
       wait_r        <= '0;
     end else if (load) begin
-      fill_r        <= head.first ? TILE_STEP : fill_r + TILE_STEP;
-      offset_r      <= head.first ? '1 : ~fill_r;
-      beats_left_r  <= (fill_r >= EIGHT_BEAT_FILL && !head.first) ? BEATS_HIGH : BEATS_LOW;
+      offset_r      <= ~head.fill;
+      beats_left_r  <= head.beats;
       tile_start_r  <= 1'b1;
       frame_start_r <= head.first;
       wait_r        <= (head_wait != '0) ? head_wait - 1'b1 : '0;
@@ -353,8 +357,12 @@ module yf_egress_stc
   // ===========================================================================
 `ifndef SYNTHESIS
   // index of the next host beat sent
-  logic [INDEX_W:0] check_next_r;
-  logic [INDEX_W:0] check_index;
+  logic [ INDEX_W:0] check_next_r;
+  logic [ INDEX_W:0] check_index;
+  logic [FILL_W-1:0] check_fill;
+
+  // fill after the tile row in the stream
+  assign check_fill = ~offset_r + TILE_STEP;
 
   assign check_index = (tile_start_r && frame_start_r) ? '0 : check_next_r;
 
@@ -420,7 +428,7 @@ module yf_egress_stc
   a_block_ends_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       send && (int'(check_index) + 1) % (STC_BLOCK_INFO_W / BEAT_W) == 0
-      |-> fill_r == '0 && beats_left_r == 1)
+      |-> check_fill == '0 && beats_left_r == 1)
   else $error("yf_egress_stc: block did not end on a host beat");
 `endif
 
