@@ -102,12 +102,15 @@ the same reason there.
        output FIFO of ``yf_egress`` now meets the clock with a register
        copy of its enables and addresses per macro column (+302.1 ps, hold
        +0.3 ps at the fast corner, ``make synth-units``). The bank part of
-       the staircase window meets setup with registers at every macro
-       loaded one beat ahead (+338.4 ps), but the write data of its G
-       macros come straight from the arrival ring and miss hold by 50 ps
-       at both corners, because a tile row can be written in the beat after
-       it completes, so layout must add hold buffers on these 8,192 pins.
-       The staircase arrival meets the layout estimate by 6 ps. The soft
+       the staircase window has a register at every macro pin of G, the
+       write data included, loaded one beat ahead. It meets setup by
+       357.6 ps and misses hold at the fast corner by 2.6 ps on four write
+       data pins of D that its inputs reach through the source select
+       (``make synth-units`` with ``SYNTH_UNITS`` naming the part,
+       ``doc/staircase_decoder.rst`` section 5). The G write data missed
+       hold by 50 ps before. The staircase arrival met the layout estimate
+       by 6 ps before its sign tiles were taken from the next ring value
+       for these registers, and was not synthesized again. The soft
        stages of the braided lane meet the clock with the batch select
        registered per engine and column (+80.3 and +62.5 ps), but the shell
        of the lane misses by 1,986.8 ps, and its hold by 26.5 ps, at the

@@ -256,39 +256,47 @@ Unit                       WNS       Estimate  OpenSTA SS  Hold   Cells    Regis
 ``yf_stc_win_arrival``     -196.0    +6        +181.8      +2.3   177,370  41,556     23,315.7
 ``yf_stc_win_decode``      -417.2    +14       +38.4       +2.3   317,622  49,120     37,602.3
 ``yf_stc_win_final``       -299.5    +6        +284.0      -3.0   423,946  67,796     56,736.9
-``yf_stc_win_banks``       -304.6    +3        +338.4      -50.0  315,194  1,743      31,223.0
+``yf_stc_win_banks``       -248.6    +2        +357.6      -2.6   338,065  9,935      34,912.8
 =========================  ========  ========  ==========  =====  =======  =========  ========
 
-The timing and banks parts were run on commit ``c6959fc`` and the arrival
-part on commit ``237a51e``, after the accesses of D and G were found one
-beat ahead and held in registers at the macros (staircase window
-specification, section 5.1), and after the arrival was given its ring half
-copies and a registered completion. The decode and final parts were not run
-again. Their cell, register and area counts are those before an earlier
+The timing part was run on commit ``c6959fc`` and the arrival part on
+commit ``237a51e``, after the accesses of D and G were found one beat ahead
+and held in registers at the macros (staircase window specification,
+section 5.1), and after the arrival was given its ring half copies and a
+registered completion. The banks part was run on commit ``46da904``, after
+the write data of G were registered at the macros as well, by ``make
+synth-units
+SYNTH_UNITS=yf_stc_win_banks:rtl/dec/yf_gf.f,rtl/dec/yf_bch_hd_stc.f,rtl/dec/yf_stc_win.f``.
+The decode and final parts were not run again. Their cell, register and area counts are those before an earlier
 change, which moved registers between them and left their totals about
 the same. The banks part also holds the 128 ``fakeram7_64x256`` and 32
 ``fakeram7_256x256`` macros as cells of their Liberty files, 282,289 um2.
 The whole window did not fit the 4 GB allowed to one synthesis run, so it
-was run by parts, and with the 16 word decoders it comes to about 1.77
-million cells, 262,000 registers and 222,000 um2 of logic.
+was run by parts, and with the 16 word decoders it comes to about 1.79
+million cells, 270,000 registers and 226,000 um2 of logic.
 
 ``yf_bch_hd_stc`` and ``yf_ham_sd`` meet 1739 ps by the estimate and by
 OpenSTA, and so do the five window parts. Each address and enable pin of a
 bank macro is now driven by a register of its own, so the largest setup
 figure of the banks part is the path from the accesses of the next beat
-at its inputs into these registers. The write data of G still reach the
-macro pins straight from the inputs and miss their hold time by 50 ps at
-both corners. They come from the ring half of the waiting tile row, which
-can be written in the beat after it completes, so they are not known a
-beat ahead and cannot be registered at the macros without moving the
-write. In the window they leave the ring registers through one
-multiplexer, and layout must add hold buffers on these 8,192 pins. In the
-arrival part the latest estimated path now runs from a ring half copy to
-the tile outputs. In ``yf_bch_hd_stc`` the negative WNS of the unbuffered
-netlist lies on nets of 30 to 60 loads from ``D`` into its tables and on
-the multiplier, locator tables and decision of the last stage. In
-``yf_ham_sd`` it lies in stage 4, from the halves of the least reliable
-positions to the pattern bases. None of them has been through layout.
+at its inputs into these registers. The write data of G reached the macro
+pins straight from the inputs and missed their hold time by 50 ps at both
+corners (-50.0 ps, with setup at +338.4 ps, on ``c6959fc``). They are now
+loaded into a register at each G macro in the beat before the write, from
+the sign tiles that the arrival finds from the next values of its ring, and
+every G pin meets its hold time. The worst hold slack of the part, -2.6 ps
+at the fast corner, lies on four write data pins of D, which the row,
+column and hard tiles reach from the inputs through the source select.
+Layout is expected to fix these with delay cells. In the arrival part the
+latest estimated path ran from a ring half copy to the tile outputs. The
+arrival was not synthesized again after this change, and its sign tile
+outputs now leave through the placement of the ring.
+
+In ``yf_bch_hd_stc`` the negative WNS of the unbuffered netlist lies on
+nets of 30 to 60 loads from ``D`` into its tables and on the multiplier,
+locator tables and decision of the last stage. In ``yf_ham_sd`` it lies in
+stage 4, from the halves of the least reliable positions to the pattern
+bases. None of them has been through layout.
 
 In ``yf_bch_hd_stc``, 6,132 of the registers are the word delay of six
 stages. The 16 word decoders of the staircase window therefore take about
