@@ -92,12 +92,15 @@ the same reason there.
        output FIFO of ``yf_egress`` now meets the clock with a register
        copy of its enables and addresses per macro column (+302.1 ps, hold
        +0.3 ps at the fast corner, ``make synth-units``). The bank part of
-       the staircase window meets setup with registers at every macro
-       loaded one beat ahead (+338.4 ps), but the write data of its G
-       macros come straight from the arrival ring and miss hold by 50 ps
-       at both corners, because a tile row can be written in the beat after
-       it completes, so layout must add hold buffers on these 8,192 pins.
-       The staircase arrival meets the layout estimate by 6 ps. The soft
+       the staircase window has a register at every macro pin of G, the
+       write data included, loaded one beat ahead. It meets setup by
+       357.6 ps and misses hold at the fast corner by 2.6 ps on four write
+       data pins of D that its inputs reach through the source select
+       (``make synth-units`` with ``SYNTH_UNITS`` naming the part,
+       ``doc/staircase_decoder.rst`` section 5). The G write data missed
+       hold by 50 ps before. The staircase arrival met the layout estimate
+       by 6 ps before its sign tiles were taken from the next ring value
+       for these registers, and was not synthesized again. The soft
        stages of the braided lane meet the clock with the batch select
        registered per engine and column (+80.3 and +62.5 ps), but the shell
        of the lane misses by 1,986.8 ps, and its hold by 26.5 ps, at the
@@ -106,7 +109,10 @@ the same reason there.
        fault that the FIFO had. The layout estimate of the lane meets the
        clock by 29 ps. ``yf_ingress`` meets the clock by 0.6 ps. The
        decode and final parts of the staircase window were not synthesized
-       again after their changes.
+       again after their changes. The loss-of-signal output of
+       ``yf_rxfrm_pilot`` now leaves a register, and its layout meets setup
+       at WC by 95.0 ps and hold at BC by 15.0 ps (``make
+       pnr-yf_rxfrm_pilot``), where it missed setup by 41.6 ps.
    * - Whole-design timing
      - ``make synth`` times each budgeted box as a cell whose arcs hold its
        port budgets, and the lane now has a summary at both corners. The
@@ -200,13 +206,10 @@ the same reason there.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - ``make pnr`` laid out ten units (``syn/README.rst`` section 9). Eight
-       meet every sign-off condition. ``yf_rxfrm_pilot`` misses setup at WC
-       by 41.6 ps on the path from ``i_window`` to ``o_los``, which has no
-       register and keeps 0.2 of the period as a unit alone, and
-       ``yf_rxfrm_words`` misses hold at BC by 93.1 ps, because every one of
-       its 5,635 output registers needs hold delay and the repair filled
-       the core. ``yf_rxfrm_corr``, ``yf_egress``, ``yf_ham_sd``,
+     - ``make pnr`` laid out ten units (``syn/README.rst`` section 9). Nine
+       meet every sign-off condition. ``yf_rxfrm_words`` misses hold at BC
+       by 93.1 ps, because every one of its 5,635 output registers needs
+       hold delay and the repair filled the core. ``yf_rxfrm_corr``, ``yf_egress``, ``yf_ham_sd``,
        ``yf_bch_hd_stc``, ``yf_brd_enc``, ``yf_stc_enc`` and the window parts
        were not laid out, and the logic around the units (framer shell,
        lane shell, windows, decoders, top) is laid out by no run. Hold
