@@ -77,9 +77,10 @@ the 4-beat slot, and the fifth beat only lengthens the time between accesses.
 
 Each lane has the arrays given in the following table. A RAM word holds one
 field of one whole 16 x 16 block, and every access reads or writes a whole
-field of a block. Every bank is one ``yf_ram_1p`` of depth 64 on the
-``fakeram7_64x256`` shape, 1280 bits wide (five macros side by side at one
-address) for L, BE and FE and 256 bits wide (one macro) for D and G.
+field of a block. A bank is 1280 bits wide for L, BE and FE, five
+``fakeram7_64x256`` macros side by side at one address, and 256 bits wide
+(one macro) for D and G. Each macro is a ``yf_ram_1p`` of its own with its
+own pin registers (section 3.4).
 
 =====  ========================================  ======  ==============  ==========
 Array  Content per position                      Word    Banks per       Ring
@@ -165,6 +166,40 @@ parity than the read of the same decode, and the egress read of row
 accesses, so stage 3 back takes that block from the stage 2 result
 registers (section 4.1), and stage 2 front never writes it.
 The checker of section 11 confirms the table on every beat of its run.
+
+3.4 Macro pins
+--------------
+
+The enable, write enable and address pins of every macro are driven by
+registers of that macro alone, and so is the select of its write data, so
+that no gate drives the pins of more than one macro. The registers are
+loaded in the cycle before the access from the beat, slot phase, active
+stages and ring positions of the next cycle, which ``yf_brd_win_timing``
+and ``yf_brd_win_rings`` give beside their current values. Every access
+therefore reaches its macro in the beat of the table above. The write data
+are taken in the beat of the write from the result registers of the writing
+stage or from the arrival row, through an AND-OR gate per bit that the
+select registers steer. Reset gates every macro enable, because the first
+clock edge of reset samples the enable registers before they are reset.
+
+The pin registers of one lane are given in the following table.
+
+=====  ======  ========  =======  =======  ======  ===============
+Array  Macros  Enable    Write    Address  Write   Registers
+                         enable            select
+=====  ======  ========  =======  =======  ======  ===============
+L      80      1         1        5        1       640
+BE     80      1         1        5        3       800
+FE     40      1         1        6        2       400
+D      16      1         1        5        4       176
+G      8       1         1        6        1       72
+Total  224                                         2,088
+=====  ======  ========  =======  =======  ======  ===============
+
+An assertion of the lane checks in every cycle that the beat, timing and
+ring positions equal those that the registers were loaded from in the
+cycle before, and an assertion of every bank checks that it has at most one
+access in a beat.
 
 4. Schedule
 ===========
@@ -333,6 +368,8 @@ Stage 3 decision staging             batches 0 to 2,          960
                                      columns 3 to 7
 Merge registers                      3 D blocks               768
 Arrival row buffer                   3 rows                   30,720
+Macro pins                           224 macros (section      2,088
+                                     3.4)
 ===================================  =======================  ==========
 
 The fail flags and the syndrome accumulators of section 9 come on top.
@@ -630,7 +667,8 @@ bandwidth of the soft arrays sets the bank count, because a soft word is
 accessed about every 9 slots and lives about 60. H is the only addressed
 array kept in registers, at most 2,560 bits per column. The other registers
 of section 5.2 are pipeline registers, which are read in parallel by the
-batch selects and cannot sit in a macro.
+batch selects and cannot sit in a macro, and the pin registers of the
+macros.
 
 11.2 Schedule checker
 ---------------------

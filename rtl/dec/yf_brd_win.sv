@@ -119,26 +119,32 @@ module yf_brd_win
   localparam int unsigned CHUNK_W = $clog2(BRD_B * BRD_N / BRD_B);
   localparam int unsigned FLAG_INDEX_W = 5;
 
-  logic                                       slot_step;
-  logic      [   CHUNK_W-1:0]                 fill;
-  logic                                       buffer;
-  win_time_t                                  timing;
-  logic      [WIN_STAGES-1:0][WIN_TRIP_W-1:0] trip;
-  logic      [WIN_STAGES-1:0][WIN_TRIP_W-1:0] trip_set;
-  win_pos_t                                   pos;
+  logic                                           slot_step;
+  logic      [       CHUNK_W-1:0]                 fill;
+  logic                                           buffer;
+  win_time_t                                      timing;
+  logic      [    WIN_STAGES-1:0][WIN_TRIP_W-1:0] trip;
+  logic      [    WIN_STAGES-1:0][WIN_TRIP_W-1:0] trip_set;
+  win_pos_t                                       pos;
+  logic      [WIN_SLOT_BEATS-1:0]                 phase_next;
+  logic      [    WIN_STAGES-1:0]                 active_next;
+  win_pos_t                                       pos_next;
+  win_next_t                                      next;
 
   yf_brd_win_timing u_timing (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_beat      (beat_r),
-      .i_beat_first(first_r),
-      .i_flush     (flush_r),
-      .o_slot_step (slot_step),
-      .o_fill      (fill),
-      .o_buffer    (buffer),
-      .o_time      (timing),
-      .o_trip      (trip),
-      .o_trip_set  (trip_set)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_beat       (beat_r),
+      .i_beat_first (first_r),
+      .i_flush      (flush_r),
+      .o_slot_step  (slot_step),
+      .o_fill       (fill),
+      .o_buffer     (buffer),
+      .o_time       (timing),
+      .o_phase_next (phase_next),
+      .o_active_next(active_next),
+      .o_trip       (trip),
+      .o_trip_set   (trip_set)
   );
 
   yf_brd_win_rings u_rings (
@@ -146,8 +152,17 @@ module yf_brd_win
       .i_rst_n    (i_rst_n),
       .i_flush    (flush_r),
       .i_slot_step(slot_step),
-      .o_pos      (pos)
+      .o_pos      (pos),
+      .o_pos_next (pos_next)
   );
+
+  // the lanes load their bank registers a cycle ahead
+  assign next = '{
+          beat: i_rst_n && accept,
+          phase: phase_next,
+          active: active_next,
+          pos: pos_next
+      };
 
   // ===========================================================================
   // Egress row and stage 5 flag rows
@@ -277,6 +292,7 @@ module yf_brd_win
         .i_rst_n         (i_rst_n),
         .i_time          (timing),
         .i_pos           (pos),
+        .i_next          (next),
         .i_trip          (trip),
         .i_trip_set      (trip_set),
         .i_arrival_row   (arrival_row),

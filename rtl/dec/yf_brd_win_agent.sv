@@ -16,7 +16,8 @@ module yf_brd_win_agent
     input  logic      i_rst_n,
     input  logic      i_flush,
     input  logic      i_slot_step,
-    output ring_pos_t o_pos
+    output ring_pos_t o_pos,
+    output ring_pos_t o_pos_next
 );
 
   localparam int unsigned CLASSES = PAIRED ? WIN_PAIR : 1;
@@ -24,6 +25,9 @@ module yf_brd_win_agent
   logic [   CLASSES-1:0] class_sel;
   logic [WIN_ADDR_W-1:0] addr;
   logic                  history;
+  logic [   CLASSES-1:0] class_next;
+  logic [WIN_ADDR_W-1:0] addr_next;
+  logic                  history_next;
 
   yf_brd_win_ring #(
       .ROWS   (ROWS),
@@ -31,13 +35,16 @@ module yf_brd_win_agent
       .OFFSET (OFFSET),
       .ADDR_W (WIN_ADDR_W)
   ) u_ring (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_clear  (i_flush),
-      .i_step   (i_slot_step),
-      .o_class  (class_sel),
-      .o_addr   (addr),
-      .o_history(history)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_flush),
+      .i_step        (i_slot_step),
+      .o_class       (class_sel),
+      .o_addr        (addr),
+      .o_history     (history),
+      .o_next_class  (class_next),
+      .o_next_addr   (addr_next),
+      .o_next_history(history_next)
   );
 
   // A paired array keeps the row parity as its bank. A BE region adds its
@@ -45,5 +52,9 @@ module yf_brd_win_agent
   assign o_pos.bank    = class_sel[CLASSES-1] ^ FLIP;
   assign o_pos.addr    = addr + WIN_ADDR_W'(BASE);
   assign o_pos.history = history;
+
+  assign o_pos_next.bank    = class_next[CLASSES-1] ^ FLIP;
+  assign o_pos_next.addr    = addr_next + WIN_ADDR_W'(BASE);
+  assign o_pos_next.history = history_next;
 
 endmodule

@@ -8,8 +8,7 @@ module yf_brd_win_banks
 (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
-    input  win_time_t                                         i_time,
-    input  win_pos_t                                          i_pos,
+    input  win_next_t                                         i_next,
     input  llr_block_t [    BRD_COLUMNS-1:0]                  i_arrival_row,
     // result words
     input  ext_block_t [    SOFT_STAGES-1:0][BRD_COLUMNS-1:0] i_soft_back,
@@ -31,24 +30,28 @@ module yf_brd_win_banks
   localparam int unsigned S3 = 2;
   localparam int unsigned S4 = 3;
 
-  logic beat;
-  logic [WIN_SLOT_BEATS-1:0] phase;
+  // Every request is that of the next cycle, and the registers at the macros
+  // hold it for the cycle itself.
+  logic                          beat;
+  logic     [WIN_SLOT_BEATS-1:0] phase;
+  logic     [    WIN_STAGES-1:0] active;
+  win_pos_t                      pos;
 
-  assign beat  = i_time.beat;
-  assign phase = i_time.phase;
+  assign beat   = i_next.beat;
+  assign phase  = i_next.phase;
+  assign active = i_next.active;
+  assign pos    = i_next.pos;
 
-  // flush, parity and the H positions serve the lane only
-  logic unused_time;
+  // the H positions serve the lane only
   logic unused_pos;
-  assign unused_time = i_time.flush ^ i_time.parity;
-  assign unused_pos  = ^{i_pos.decision_read, i_pos.decision_write};
+  assign unused_pos = ^{pos.decision_read, pos.decision_write};
 
   // ===========================================================================
   // Read requests
   // ===========================================================================
-  function automatic logic reads(logic [WIN_STAGES-1:0] active, int unsigned stage,
+  function automatic logic reads(logic [WIN_STAGES-1:0] active_now, int unsigned stage,
                                  logic [WIN_SLOT_BEATS-1:0] phase_now, logic history);
-    return active[stage-1] && phase_now[read_beat(stage)] && !history;
+    return active_now[stage-1] && phase_now[read_beat(stage)] && !history;
   endfunction
 
   function automatic logic writes(logic [WIN_SLOT_BEATS-1:0] phase_now, logic [2:0] write_beat,
@@ -71,30 +74,22 @@ module yf_brd_win_banks
       llr_block_t [LLR_PORTS-1:0]                            llr_data;
 
       assign llr_request = {
-        writes(phase, 3'(WIN_ARRIVAL_BEAT), i_pos.arrival.history) && i_pos.arrival.bank == k,
-        LOW && reads(
-            i_time.active, 4, phase, i_pos.back_llr[S4].history
-        ) && i_pos.back_llr[S4].bank == k,
-        reads(
-            i_time.active, 3, phase, i_pos.front_llr[S3][c].history
-        ) && i_pos.front_llr[S3][c].bank == k,
-        reads(i_time.active, 3, phase, i_pos.back_llr[S3].history) && i_pos.back_llr[S3].bank == k,
-        reads(
-            i_time.active, 2, phase, i_pos.front_llr[S2][c].history
-        ) && i_pos.front_llr[S2][c].bank == k,
-        reads(i_time.active, 2, phase, i_pos.back_llr[S2].history) && i_pos.back_llr[S2].bank == k,
-        reads(
-            i_time.active, 1, phase, i_pos.front_llr[S1][c].history
-        ) && i_pos.front_llr[S1][c].bank == k
+        writes(phase, 3'(WIN_ARRIVAL_BEAT), pos.arrival.history) && pos.arrival.bank == k,
+        LOW && reads(active, 4, phase, pos.back_llr[S4].history) && pos.back_llr[S4].bank == k,
+        reads(active, 3, phase, pos.front_llr[S3][c].history) && pos.front_llr[S3][c].bank == k,
+        reads(active, 3, phase, pos.back_llr[S3].history) && pos.back_llr[S3].bank == k,
+        reads(active, 2, phase, pos.front_llr[S2][c].history) && pos.front_llr[S2][c].bank == k,
+        reads(active, 2, phase, pos.back_llr[S2].history) && pos.back_llr[S2].bank == k,
+        reads(active, 1, phase, pos.front_llr[S1][c].history) && pos.front_llr[S1][c].bank == k
       };
       assign llr_addr = {
-        $clog2(WIN_LLR_DEPTH)'(i_pos.arrival.addr),
-        $clog2(WIN_LLR_DEPTH)'(i_pos.back_llr[S4].addr),
-        $clog2(WIN_LLR_DEPTH)'(i_pos.front_llr[S3][c].addr),
-        $clog2(WIN_LLR_DEPTH)'(i_pos.back_llr[S3].addr),
-        $clog2(WIN_LLR_DEPTH)'(i_pos.front_llr[S2][c].addr),
-        $clog2(WIN_LLR_DEPTH)'(i_pos.back_llr[S2].addr),
-        $clog2(WIN_LLR_DEPTH)'(i_pos.front_llr[S1][c].addr)
+        $clog2(WIN_LLR_DEPTH)'(pos.arrival.addr),
+        $clog2(WIN_LLR_DEPTH)'(pos.back_llr[S4].addr),
+        $clog2(WIN_LLR_DEPTH)'(pos.front_llr[S3][c].addr),
+        $clog2(WIN_LLR_DEPTH)'(pos.back_llr[S3].addr),
+        $clog2(WIN_LLR_DEPTH)'(pos.front_llr[S2][c].addr),
+        $clog2(WIN_LLR_DEPTH)'(pos.back_llr[S2].addr),
+        $clog2(WIN_LLR_DEPTH)'(pos.front_llr[S1][c].addr)
       };
       assign llr_data = {i_arrival_row[c], {(LLR_PORTS - 1) {llr_block_t'('0)}}};
 
@@ -104,13 +99,13 @@ module yf_brd_win_banks
           .PORTS      (LLR_PORTS),
           .WRITE_PORTS(7'b100_0000)
       ) u_llr (
-          .i_clk       (i_clk),
-          .i_rst_n     (i_rst_n),
-          .i_beat      (beat),
-          .i_request   (llr_request),
-          .i_addr      (llr_addr),
-          .i_write_data(llr_data),
-          .o_read_data (o_llr[c][k])
+          .i_clk         (i_clk),
+          .i_rst_n       (i_rst_n),
+          .i_next_beat   (beat),
+          .i_next_request(llr_request),
+          .i_next_addr   (llr_addr),
+          .i_write_data  (llr_data),
+          .o_read_data   (o_llr[c][k])
       );
 
       // BE: stage 1 to 3 front and stage 4 reads, stage 1 to 3 back writes
@@ -120,28 +115,22 @@ module yf_brd_win_banks
       ext_block_t [BE_PORTS-1:0]                             be_data;
 
       assign be_request = {
-        writes(phase, 3, i_pos.be_write[S3].history) && i_pos.be_write[S3].bank == k,
-        writes(phase, 2, i_pos.be_write[S2].history) && i_pos.be_write[S2].bank == k,
-        writes(phase, 1, i_pos.be_write[S1].history) && i_pos.be_write[S1].bank == k,
-        LOW && reads(i_time.active, 4, phase, i_pos.back_be.history) && i_pos.back_be.bank == k,
-        reads(
-            i_time.active, 3, phase, i_pos.front_be[S3][c].history
-        ) && i_pos.front_be[S3][c].bank == k,
-        reads(
-            i_time.active, 2, phase, i_pos.front_be[S2][c].history
-        ) && i_pos.front_be[S2][c].bank == k,
-        reads(
-            i_time.active, 1, phase, i_pos.front_be[S1][c].history
-        ) && i_pos.front_be[S1][c].bank == k
+        writes(phase, 3, pos.be_write[S3].history) && pos.be_write[S3].bank == k,
+        writes(phase, 2, pos.be_write[S2].history) && pos.be_write[S2].bank == k,
+        writes(phase, 1, pos.be_write[S1].history) && pos.be_write[S1].bank == k,
+        LOW && reads(active, 4, phase, pos.back_be.history) && pos.back_be.bank == k,
+        reads(active, 3, phase, pos.front_be[S3][c].history) && pos.front_be[S3][c].bank == k,
+        reads(active, 2, phase, pos.front_be[S2][c].history) && pos.front_be[S2][c].bank == k,
+        reads(active, 1, phase, pos.front_be[S1][c].history) && pos.front_be[S1][c].bank == k
       };
       assign be_addr = {
-        $clog2(WIN_BACK_DEPTH)'(i_pos.be_write[S3].addr),
-        $clog2(WIN_BACK_DEPTH)'(i_pos.be_write[S2].addr),
-        $clog2(WIN_BACK_DEPTH)'(i_pos.be_write[S1].addr),
-        $clog2(WIN_BACK_DEPTH)'(i_pos.back_be.addr),
-        $clog2(WIN_BACK_DEPTH)'(i_pos.front_be[S3][c].addr),
-        $clog2(WIN_BACK_DEPTH)'(i_pos.front_be[S2][c].addr),
-        $clog2(WIN_BACK_DEPTH)'(i_pos.front_be[S1][c].addr)
+        $clog2(WIN_BACK_DEPTH)'(pos.be_write[S3].addr),
+        $clog2(WIN_BACK_DEPTH)'(pos.be_write[S2].addr),
+        $clog2(WIN_BACK_DEPTH)'(pos.be_write[S1].addr),
+        $clog2(WIN_BACK_DEPTH)'(pos.back_be.addr),
+        $clog2(WIN_BACK_DEPTH)'(pos.front_be[S3][c].addr),
+        $clog2(WIN_BACK_DEPTH)'(pos.front_be[S2][c].addr),
+        $clog2(WIN_BACK_DEPTH)'(pos.front_be[S1][c].addr)
       };
       assign be_data = {
         i_soft_back[S3][c],
@@ -156,13 +145,13 @@ module yf_brd_win_banks
           .PORTS      (BE_PORTS),
           .WRITE_PORTS(7'b111_0000)
       ) u_back_ext (
-          .i_clk       (i_clk),
-          .i_rst_n     (i_rst_n),
-          .i_beat      (beat),
-          .i_request   (be_request),
-          .i_addr      (be_addr),
-          .i_write_data(be_data),
-          .o_read_data (o_back_ext[c][k])
+          .i_clk         (i_clk),
+          .i_rst_n       (i_rst_n),
+          .i_next_beat   (beat),
+          .i_next_request(be_request),
+          .i_next_addr   (be_addr),
+          .i_write_data  (be_data),
+          .o_read_data   (o_back_ext[c][k])
       );
 
       // D: stage 4 front, stage 5 back and front and egress reads, four writes
@@ -172,32 +161,24 @@ module yf_brd_win_banks
       bit_block_t [HD_PORTS-1:0]                             hd_data;
 
       assign hd_request = {
-        writes(phase, 3, i_pos.hard_back_write5.history) && i_pos.hard_back_write5.bank == k,
-        writes(
-            phase, 2, i_pos.hard_front_write5[c].history
-        ) && i_pos.hard_front_write5[c].bank == k,
-        writes(phase, 2, i_pos.hard_back_write4.history) && i_pos.hard_back_write4.bank == k,
-        writes(
-            phase, 0, i_pos.hard_front_write4[c].history
-        ) && i_pos.hard_front_write4[c].bank == k,
-        phase[WIN_EGRESS_BEAT] && !i_pos.egress_hard.history && i_pos.egress_hard.bank == k,
-        reads(
-            i_time.active, 5, phase, i_pos.front_hard[1][c].history
-        ) && i_pos.front_hard[1][c].bank == k,
-        reads(i_time.active, 5, phase, i_pos.back_hard.history) && i_pos.back_hard.bank == k,
-        reads(
-            i_time.active, 4, phase, i_pos.front_hard[0][c].history
-        ) && i_pos.front_hard[0][c].bank == k
+        writes(phase, 3, pos.hard_back_write5.history) && pos.hard_back_write5.bank == k,
+        writes(phase, 2, pos.hard_front_write5[c].history) && pos.hard_front_write5[c].bank == k,
+        writes(phase, 2, pos.hard_back_write4.history) && pos.hard_back_write4.bank == k,
+        writes(phase, 0, pos.hard_front_write4[c].history) && pos.hard_front_write4[c].bank == k,
+        phase[WIN_EGRESS_BEAT] && !pos.egress_hard.history && pos.egress_hard.bank == k,
+        reads(active, 5, phase, pos.front_hard[1][c].history) && pos.front_hard[1][c].bank == k,
+        reads(active, 5, phase, pos.back_hard.history) && pos.back_hard.bank == k,
+        reads(active, 4, phase, pos.front_hard[0][c].history) && pos.front_hard[0][c].bank == k
       };
       assign hd_addr = {
-        $clog2(WIN_HARD_DEPTH)'(i_pos.hard_back_write5.addr),
-        $clog2(WIN_HARD_DEPTH)'(i_pos.hard_front_write5[c].addr),
-        $clog2(WIN_HARD_DEPTH)'(i_pos.hard_back_write4.addr),
-        $clog2(WIN_HARD_DEPTH)'(i_pos.hard_front_write4[c].addr),
-        $clog2(WIN_HARD_DEPTH)'(i_pos.egress_hard.addr),
-        $clog2(WIN_HARD_DEPTH)'(i_pos.front_hard[1][c].addr),
-        $clog2(WIN_HARD_DEPTH)'(i_pos.back_hard.addr),
-        $clog2(WIN_HARD_DEPTH)'(i_pos.front_hard[0][c].addr)
+        $clog2(WIN_HARD_DEPTH)'(pos.hard_back_write5.addr),
+        $clog2(WIN_HARD_DEPTH)'(pos.hard_front_write5[c].addr),
+        $clog2(WIN_HARD_DEPTH)'(pos.hard_back_write4.addr),
+        $clog2(WIN_HARD_DEPTH)'(pos.hard_front_write4[c].addr),
+        $clog2(WIN_HARD_DEPTH)'(pos.egress_hard.addr),
+        $clog2(WIN_HARD_DEPTH)'(pos.front_hard[1][c].addr),
+        $clog2(WIN_HARD_DEPTH)'(pos.back_hard.addr),
+        $clog2(WIN_HARD_DEPTH)'(pos.front_hard[0][c].addr)
       };
       assign hd_data = {
         i_hard_back[1][c],
@@ -213,13 +194,13 @@ module yf_brd_win_banks
           .PORTS      (HD_PORTS),
           .WRITE_PORTS(8'b1111_0000)
       ) u_hard (
-          .i_clk       (i_clk),
-          .i_rst_n     (i_rst_n),
-          .i_beat      (beat),
-          .i_request   (hd_request),
-          .i_addr      (hd_addr),
-          .i_write_data(hd_data),
-          .o_read_data (o_hard[c][k])
+          .i_clk         (i_clk),
+          .i_rst_n       (i_rst_n),
+          .i_next_beat   (beat),
+          .i_next_request(hd_request),
+          .i_next_addr   (hd_addr),
+          .i_write_data  (hd_data),
+          .o_read_data   (o_hard[c][k])
       );
     end
 
@@ -231,18 +212,18 @@ module yf_brd_win_banks
     ext_block_t [FE_PORTS-1:0]                              fe_data;
 
     assign fe_request = {
-      (c != WIN_BYPASS_COLUMN) && writes(phase, 3, i_pos.fe_write[S2][c].history),
-      writes(phase, 3'(FE1_BEAT), i_pos.fe_write[S1][c].history),
-      LOW && reads(i_time.active, 4, phase, i_pos.back_fe[S4].history),
-      (c != WIN_BYPASS_COLUMN) && reads(i_time.active, 3, phase, i_pos.back_fe[S3].history),
-      !LOW && reads(i_time.active, 2, phase, i_pos.back_fe[S2].history)
+      (c != WIN_BYPASS_COLUMN) && writes(phase, 3, pos.fe_write[S2][c].history),
+      writes(phase, 3'(FE1_BEAT), pos.fe_write[S1][c].history),
+      LOW && reads(active, 4, phase, pos.back_fe[S4].history),
+      (c != WIN_BYPASS_COLUMN) && reads(active, 3, phase, pos.back_fe[S3].history),
+      !LOW && reads(active, 2, phase, pos.back_fe[S2].history)
     };
     assign fe_addr = {
-      $clog2(WIN_FRONT_DEPTH)'(i_pos.fe_write[S2][c].addr),
-      $clog2(WIN_FRONT_DEPTH)'(i_pos.fe_write[S1][c].addr),
-      $clog2(WIN_FRONT_DEPTH)'(i_pos.back_fe[S4].addr),
-      $clog2(WIN_FRONT_DEPTH)'(i_pos.back_fe[S3].addr),
-      $clog2(WIN_FRONT_DEPTH)'(i_pos.back_fe[S2].addr)
+      $clog2(WIN_FRONT_DEPTH)'(pos.fe_write[S2][c].addr),
+      $clog2(WIN_FRONT_DEPTH)'(pos.fe_write[S1][c].addr),
+      $clog2(WIN_FRONT_DEPTH)'(pos.back_fe[S4].addr),
+      $clog2(WIN_FRONT_DEPTH)'(pos.back_fe[S3].addr),
+      $clog2(WIN_FRONT_DEPTH)'(pos.back_fe[S2].addr)
     };
     assign fe_data = {
       i_soft_front[S2][c], i_soft_front[S1][c], {(FE_PORTS - 2) {ext_block_t'('0)}}
@@ -254,13 +235,13 @@ module yf_brd_win_banks
         .PORTS      (FE_PORTS),
         .WRITE_PORTS(5'b11_000)
     ) u_front_ext (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_beat      (beat),
-        .i_request   (fe_request),
-        .i_addr      (fe_addr),
-        .i_write_data(fe_data),
-        .o_read_data (o_front_ext[c])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_next_beat   (beat),
+        .i_next_request(fe_request),
+        .i_next_addr   (fe_addr),
+        .i_write_data  (fe_data),
+        .o_read_data   (o_front_ext[c])
     );
 
     // G: stage 3 front or stage 4 back writes, egress read
@@ -271,19 +252,19 @@ module yf_brd_win_banks
 
     assign g_request = {
       LOW ? writes(
-          phase, 0, i_pos.sign_back_write4.history
+          phase, 0, pos.sign_back_write4.history
       ) : writes(
-          phase, 0, i_pos.sign_front_write[c].history
+          phase, 0, pos.sign_front_write[c].history
       ),
-      phase[WIN_EGRESS_BEAT] && !i_pos.egress_sign.history
+      phase[WIN_EGRESS_BEAT] && !pos.egress_sign.history
     };
     assign g_addr = {
       LOW ? $clog2(
           WIN_SIGN_DEPTH
-      )'(i_pos.sign_back_write4.addr) : $clog2(
+      )'(pos.sign_back_write4.addr) : $clog2(
           WIN_SIGN_DEPTH
-      )'(i_pos.sign_front_write[c].addr),
-      $clog2(WIN_SIGN_DEPTH)'(i_pos.egress_sign.addr)
+      )'(pos.sign_front_write[c].addr),
+      $clog2(WIN_SIGN_DEPTH)'(pos.egress_sign.addr)
     };
     assign g_data = {LOW ? i_stage4_sign[c] : i_soft_sign[S3][c], bit_block_t'('0)};
 
@@ -293,13 +274,13 @@ module yf_brd_win_banks
         .PORTS      (G_PORTS),
         .WRITE_PORTS(2'b10)
     ) u_sign (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_beat      (beat),
-        .i_request   (g_request),
-        .i_addr      (g_addr),
-        .i_write_data(g_data),
-        .o_read_data (o_sign[c])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_next_beat   (beat),
+        .i_next_request(g_request),
+        .i_next_addr   (g_addr),
+        .i_write_data  (g_data),
+        .o_read_data   (o_sign[c])
     );
   end
 

@@ -20,6 +20,9 @@ module yf_brd_win_egress_row
   logic [            0:0] unused_frame_class;
   logic [FRAME_ROW_W-1:0] frame_row;
   logic                   history;
+  logic [            0:0] unused_frame_next_class;
+  logic [FRAME_ROW_W-1:0] unused_frame_next_row;
+  logic                   unused_frame_next_history;
 
   yf_brd_win_ring #(
       .ROWS   (BRD_ROWS_PER_FRAME),
@@ -27,18 +30,24 @@ module yf_brd_win_egress_row
       .OFFSET (WIN_EGRESS_SLOTS),
       .ADDR_W (FRAME_ROW_W)
   ) u_frame_row (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_clear  (i_flush),
-      .i_step   (i_slot_step),
-      .o_class  (unused_frame_class),
-      .o_addr   (frame_row),
-      .o_history(history)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_flush),
+      .i_step        (i_slot_step),
+      .o_class       (unused_frame_class),
+      .o_addr        (frame_row),
+      .o_history     (history),
+      .o_next_class  (unused_frame_next_class),
+      .o_next_addr   (unused_frame_next_row),
+      .o_next_history(unused_frame_next_history)
   );
 
   // rows below 21 of a lock
   logic [0:0] unused_early_class;
   logic [0:0] unused_early_addr;
+  logic [0:0] unused_early_next_class;
+  logic [0:0] unused_early_next_addr;
+  logic       unused_early_next_history;
 
   yf_brd_win_ring #(
       .ROWS   (2),
@@ -46,13 +55,16 @@ module yf_brd_win_egress_row
       .OFFSET (WIN_EGRESS_SLOTS + BRD_HISTORY_ROWS),
       .ADDR_W (1)
   ) u_early (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_clear  (i_flush),
-      .i_step   (i_slot_step),
-      .o_class  (unused_early_class),
-      .o_addr   (unused_early_addr),
-      .o_history(o_early)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_flush),
+      .i_step        (i_slot_step),
+      .o_class       (unused_early_class),
+      .o_addr        (unused_early_addr),
+      .o_history     (o_early),
+      .o_next_class  (unused_early_next_class),
+      .o_next_addr   (unused_early_next_addr),
+      .o_next_history(unused_early_next_history)
   );
 
   assign o_first = !history && (frame_row == '0);

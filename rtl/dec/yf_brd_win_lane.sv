@@ -10,6 +10,7 @@ module yf_brd_win_lane
     input  logic                                                  i_rst_n,
     input  win_time_t                                             i_time,
     input  win_pos_t                                              i_pos,
+    input  win_next_t                                             i_next,
     input  logic           [     WIN_STAGES-1:0][ WIN_TRIP_W-1:0] i_trip,
     input  logic           [     WIN_STAGES-1:0][ WIN_TRIP_W-1:0] i_trip_set,
     input  llr_block_t     [    BRD_COLUMNS-1:0]                  i_arrival_row,
@@ -72,8 +73,7 @@ module yf_brd_win_lane
   yf_brd_win_banks u_banks (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_time       (i_time),
-      .i_pos        (i_pos),
+      .i_next       (i_next),
       .i_arrival_row(i_arrival_row),
       .i_soft_back  (soft_back_word),
       .i_soft_front (soft_front_word),
@@ -395,6 +395,23 @@ module yf_brd_win_lane
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // The bank registers load the requests of the next cycle, so that cycle
+  // must bring exactly the beat, timing and positions they were found from.
+  win_next_t next_r;
+
+  always_ff @(posedge i_clk) begin
+    next_r <= i_next;
+  end
+
+  a_next_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_r.beat == beat && next_r.phase == phase && next_r.active == i_time.active)
+  else $error("yf_brd_win_lane: beat or slot timing differs from that of the cycle before");
+
+  a_next_pos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_r.pos == i_pos)
+  else $error("yf_brd_win_lane: ring positions differ from those of the cycle before");
+
   // A soft stage registers its batch select from the trip bit before it, which
   // gives the same select only while the trip moves one bit a beat.
   for (genvar t = 0; t < SOFT_STAGES; t++) begin : g_trip_shift

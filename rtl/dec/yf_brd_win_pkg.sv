@@ -177,6 +177,14 @@ package yf_brd_win_pkg;
     logic [WIN_STAGES-1:0]     active;
   } win_time_t;
 
+  // the beat, timing and positions of the next cycle, for the bank registers
+  typedef struct packed {
+    logic                      beat;
+    logic [WIN_SLOT_BEATS-1:0] phase;
+    logic [WIN_STAGES-1:0]     active;
+    win_pos_t                  pos;
+  } win_next_t;
+
   // ===========================================================================
   // Final check columns
   // ===========================================================================

@@ -14,7 +14,11 @@ module yf_brd_win_ring #(
     input  logic               i_step,
     output logic [CLASSES-1:0] o_class,
     output logic [ ADDR_W-1:0] o_addr,
-    output logic               o_history
+    output logic               o_history,
+    // position of the next cycle
+    output logic [CLASSES-1:0] o_next_class,
+    output logic [ ADDR_W-1:0] o_next_addr,
+    output logic               o_next_history
 );
 
   localparam int unsigned DEPTH = ROWS / CLASSES;
@@ -35,29 +39,44 @@ module yf_brd_win_ring #(
   logic [CLASSES-1:0] class_r;
   logic [ ADDR_W-1:0] addr_r;
   logic [ LEAD_W-1:0] lead_r;
+  logic [CLASSES-1:0] class_nxt;
+  logic [ ADDR_W-1:0] addr_nxt;
+  logic [ LEAD_W-1:0] lead_nxt;
   logic               wrap;
 
   assign wrap = class_r[CLASSES-1];
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    class_nxt = class_r;
+    addr_nxt  = addr_r;
+    lead_nxt  = lead_r;
     if (!i_rst_n || i_clear) begin
-      class_r <= FIRST_CLASS;
-      addr_r  <= FIRST_ADDR;
-      lead_r  <= FIRST_LEAD;
+      class_nxt = FIRST_CLASS;
+      addr_nxt  = FIRST_ADDR;
+      lead_nxt  = FIRST_LEAD;
     end else if (i_step) begin
-      class_r <= CLASSES'({class_r, class_r[CLASSES-1]});
+      class_nxt = CLASSES'({class_r, class_r[CLASSES-1]});
       if (wrap) begin
-        addr_r <= (addr_r == LAST_ADDR) ? '0 : addr_r + 1'b1;
+        addr_nxt = (addr_r == LAST_ADDR) ? '0 : addr_r + 1'b1;
       end
       if (lead_r != '0) begin
-        lead_r <= lead_r - 1'b1;
+        lead_nxt = lead_r - 1'b1;
       end
     end
   end
 
-  assign o_class   = class_r;
-  assign o_addr    = addr_r;
-  assign o_history = (lead_r != '0);
+  always_ff @(posedge i_clk) begin
+    class_r <= class_nxt;
+    addr_r  <= addr_nxt;
+    lead_r  <= lead_nxt;
+  end
+
+  assign o_class        = class_r;
+  assign o_addr         = addr_r;
+  assign o_history      = (lead_r != '0);
+  assign o_next_class   = class_nxt;
+  assign o_next_addr    = addr_nxt;
+  assign o_next_history = (lead_nxt != '0);
 
   // ===========================================================================
   // Assertions

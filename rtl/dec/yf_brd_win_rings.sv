@@ -10,7 +10,8 @@ module yf_brd_win_rings
     input  logic     i_rst_n,
     input  logic     i_flush,
     input  logic     i_slot_step,
-    output win_pos_t o_pos
+    output win_pos_t o_pos,
+    output win_pos_t o_pos_next
 );
 
   // ===========================================================================
@@ -29,7 +30,8 @@ module yf_brd_win_rings
           .i_rst_n    (i_rst_n),
           .i_flush    (i_flush),
           .i_slot_step(i_slot_step),
-          .o_pos      (o_pos.front_llr[t-1][c])
+          .o_pos      (o_pos.front_llr[t-1][c]),
+          .o_pos_next (o_pos_next.front_llr[t-1][c])
       );
 
       yf_brd_win_agent #(
@@ -43,7 +45,8 @@ module yf_brd_win_rings
           .i_rst_n    (i_rst_n),
           .i_flush    (i_flush),
           .i_slot_step(i_slot_step),
-          .o_pos      (o_pos.front_be[t-1][c])
+          .o_pos      (o_pos.front_be[t-1][c]),
+          .o_pos_next (o_pos_next.front_be[t-1][c])
       );
     end
   end
@@ -61,7 +64,8 @@ module yf_brd_win_rings
           .i_rst_n    (i_rst_n),
           .i_flush    (i_flush),
           .i_slot_step(i_slot_step),
-          .o_pos      (o_pos.back_llr[t-1])
+          .o_pos      (o_pos.back_llr[t-1]),
+          .o_pos_next (o_pos_next.back_llr[t-1])
       );
 
       yf_brd_win_agent #(
@@ -75,11 +79,14 @@ module yf_brd_win_rings
           .i_rst_n    (i_rst_n),
           .i_flush    (i_flush),
           .i_slot_step(i_slot_step),
-          .o_pos      (o_pos.back_fe[t-1])
+          .o_pos      (o_pos.back_fe[t-1]),
+          .o_pos_next (o_pos_next.back_fe[t-1])
       );
     end else begin : g_none
       assign o_pos.back_llr[t-1] = '0;
-      assign o_pos.back_fe[t-1]  = '0;
+      assign o_pos_next.back_llr[t-1] = '0;
+      assign o_pos.back_fe[t-1] = '0;
+      assign o_pos_next.back_fe[t-1] = '0;
     end
   end
 
@@ -95,7 +102,8 @@ module yf_brd_win_rings
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_slot_step(i_slot_step),
-      .o_pos      (o_pos.back_be)
+      .o_pos      (o_pos.back_be),
+      .o_pos_next (o_pos_next.back_be)
   );
 
   // ===========================================================================
@@ -114,7 +122,8 @@ module yf_brd_win_rings
           .i_rst_n    (i_rst_n),
           .i_flush    (i_flush),
           .i_slot_step(i_slot_step),
-          .o_pos      (o_pos.front_hard[h][c])
+          .o_pos      (o_pos.front_hard[h][c]),
+          .o_pos_next (o_pos_next.front_hard[h][c])
       );
     end
   end
@@ -130,7 +139,8 @@ module yf_brd_win_rings
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_slot_step(i_slot_step),
-      .o_pos      (o_pos.back_hard)
+      .o_pos      (o_pos.back_hard),
+      .o_pos_next (o_pos_next.back_hard)
   );
 
   yf_brd_win_agent #(
@@ -144,7 +154,8 @@ module yf_brd_win_rings
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_slot_step(i_slot_step),
-      .o_pos      (o_pos.egress_hard)
+      .o_pos      (o_pos.egress_hard),
+      .o_pos_next (o_pos_next.egress_hard)
   );
 
   yf_brd_win_agent #(
@@ -158,7 +169,8 @@ module yf_brd_win_rings
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_slot_step(i_slot_step),
-      .o_pos      (o_pos.egress_sign)
+      .o_pos      (o_pos.egress_sign),
+      .o_pos_next (o_pos_next.egress_sign)
   );
 
   // H entries, at the row of their decode slot
@@ -175,7 +187,8 @@ module yf_brd_win_rings
           .i_rst_n    (i_rst_n),
           .i_flush    (i_flush),
           .i_slot_step(i_slot_step),
-          .o_pos      (o_pos.decision_read[c])
+          .o_pos      (o_pos.decision_read[c]),
+          .o_pos_next (o_pos_next.decision_read[c])
       );
 
       yf_brd_win_agent #(
@@ -189,11 +202,14 @@ module yf_brd_win_rings
           .i_rst_n    (i_rst_n),
           .i_flush    (i_flush),
           .i_slot_step(i_slot_step),
-          .o_pos      (o_pos.decision_write[c])
+          .o_pos      (o_pos.decision_write[c]),
+          .o_pos_next (o_pos_next.decision_write[c])
       );
     end else begin : g_none
-      assign o_pos.decision_read[c]  = '0;
+      assign o_pos.decision_read[c] = '0;
+      assign o_pos_next.decision_read[c] = '0;
       assign o_pos.decision_write[c] = '0;
+      assign o_pos_next.decision_write[c] = '0;
     end
   end
 
@@ -211,7 +227,8 @@ module yf_brd_win_rings
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_slot_step(i_slot_step),
-      .o_pos      (o_pos.arrival)
+      .o_pos      (o_pos.arrival),
+      .o_pos_next (o_pos_next.arrival)
   );
 
   for (genvar t = 1; t <= SOFT_STAGES; t++) begin : g_soft_write
@@ -226,7 +243,8 @@ module yf_brd_win_rings
         .i_rst_n    (i_rst_n),
         .i_flush    (i_flush),
         .i_slot_step(i_slot_step),
-        .o_pos      (o_pos.be_write[t-1])
+        .o_pos      (o_pos.be_write[t-1]),
+        .o_pos_next (o_pos_next.be_write[t-1])
     );
   end
 
@@ -243,7 +261,8 @@ module yf_brd_win_rings
           .i_rst_n    (i_rst_n),
           .i_flush    (i_flush),
           .i_slot_step(i_slot_step),
-          .o_pos      (o_pos.fe_write[t-1][c])
+          .o_pos      (o_pos.fe_write[t-1][c]),
+          .o_pos_next (o_pos_next.fe_write[t-1][c])
       );
     end
   end
@@ -261,10 +280,12 @@ module yf_brd_win_rings
           .i_rst_n    (i_rst_n),
           .i_flush    (i_flush),
           .i_slot_step(i_slot_step),
-          .o_pos      (o_pos.sign_front_write[c])
+          .o_pos      (o_pos.sign_front_write[c]),
+          .o_pos_next (o_pos_next.sign_front_write[c])
       );
     end else begin : g_none
       assign o_pos.sign_front_write[c] = '0;
+      assign o_pos_next.sign_front_write[c] = '0;
     end
 
     yf_brd_win_agent #(
@@ -278,7 +299,8 @@ module yf_brd_win_rings
         .i_rst_n    (i_rst_n),
         .i_flush    (i_flush),
         .i_slot_step(i_slot_step),
-        .o_pos      (o_pos.hard_front_write4[c])
+        .o_pos      (o_pos.hard_front_write4[c]),
+        .o_pos_next (o_pos_next.hard_front_write4[c])
     );
 
     yf_brd_win_agent #(
@@ -292,7 +314,8 @@ module yf_brd_win_rings
         .i_rst_n    (i_rst_n),
         .i_flush    (i_flush),
         .i_slot_step(i_slot_step),
-        .o_pos      (o_pos.hard_front_write5[c])
+        .o_pos      (o_pos.hard_front_write5[c]),
+        .o_pos_next (o_pos_next.hard_front_write5[c])
     );
   end
 
@@ -307,7 +330,8 @@ module yf_brd_win_rings
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_slot_step(i_slot_step),
-      .o_pos      (o_pos.hard_back_write4)
+      .o_pos      (o_pos.hard_back_write4),
+      .o_pos_next (o_pos_next.hard_back_write4)
   );
 
   yf_brd_win_agent #(
@@ -321,7 +345,8 @@ module yf_brd_win_rings
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_slot_step(i_slot_step),
-      .o_pos      (o_pos.sign_back_write4)
+      .o_pos      (o_pos.sign_back_write4),
+      .o_pos_next (o_pos_next.sign_back_write4)
   );
 
   yf_brd_win_agent #(
@@ -335,7 +360,8 @@ module yf_brd_win_rings
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
       .i_slot_step(i_slot_step),
-      .o_pos      (o_pos.hard_back_write5)
+      .o_pos      (o_pos.hard_back_write5),
+      .o_pos_next (o_pos_next.hard_back_write5)
   );
 
   // ===========================================================================

@@ -9,17 +9,19 @@ module yf_brd_win_timing
     localparam int unsigned CHUNKS  = BRD_B * BRD_N / BRD_B,
     localparam int unsigned CHUNK_W = $clog2(CHUNKS)
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_beat,
-    input  logic                                       i_beat_first,
-    input  logic                                       i_flush,
-    output logic                                       o_slot_step,
-    output logic      [   CHUNK_W-1:0]                 o_fill,
-    output logic                                       o_buffer,
-    output win_time_t                                  o_time,
-    output logic      [WIN_STAGES-1:0][WIN_TRIP_W-1:0] o_trip,
-    output logic      [WIN_STAGES-1:0][WIN_TRIP_W-1:0] o_trip_set
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_beat,
+    input  logic                                           i_beat_first,
+    input  logic                                           i_flush,
+    output logic                                           o_slot_step,
+    output logic      [       CHUNK_W-1:0]                 o_fill,
+    output logic                                           o_buffer,
+    output win_time_t                                      o_time,
+    output logic      [WIN_SLOT_BEATS-1:0]                 o_phase_next,
+    output logic      [    WIN_STAGES-1:0]                 o_active_next,
+    output logic      [    WIN_STAGES-1:0][WIN_TRIP_W-1:0] o_trip,
+    output logic      [    WIN_STAGES-1:0][WIN_TRIP_W-1:0] o_trip_set
 );
 
   localparam int unsigned FILL_SUM_W = CHUNK_W + 1;
@@ -62,36 +64,55 @@ module yf_brd_win_timing
   // ===========================================================================
   // Phase bit k is set during beat k of a slot; beat 4 of a 5-beat slot has
   // no RAM access, and the phase stays there until the next slot starts.
+  // The values of the next cycle also leave the module, so that the lanes
+  // can load the registers at their bank macros a cycle ahead.
   logic [WIN_SLOT_BEATS-1:0] phase_r;
   logic                      parity_r;
   logic [        LEAD_W-1:0] lead_r;
+  logic [WIN_SLOT_BEATS-1:0] phase_nxt;
+  logic                      parity_nxt;
+  logic [        LEAD_W-1:0] lead_nxt;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
+    phase_nxt  = phase_r;
+    parity_nxt = parity_r;
+    lead_nxt   = lead_r;
     if (!i_rst_n || i_flush) begin
-      phase_r  <= '0;
-      parity_r <= 1'b1;
-      lead_r   <= LEAD_W'(LEAD);
+      phase_nxt  = '0;
+      parity_nxt = 1'b1;
+      lead_nxt   = LEAD_W'(LEAD);
     end else if (i_beat) begin
       if (row_complete) begin
-        phase_r  <= WIN_SLOT_BEATS'(1);
-        parity_r <= !parity_r;
+        phase_nxt  = WIN_SLOT_BEATS'(1);
+        parity_nxt = !parity_r;
         if (lead_r != '0) begin
-          lead_r <= lead_r - 1'b1;
+          lead_nxt = lead_r - 1'b1;
         end
       end else if (!phase_r[WIN_SLOT_BEATS-1]) begin
-        phase_r <= {phase_r[WIN_SLOT_BEATS-2:0], 1'b0};
+        phase_nxt = {phase_r[WIN_SLOT_BEATS-2:0], 1'b0};
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    phase_r  <= phase_nxt;
+    parity_r <= parity_nxt;
+    lead_r   <= lead_nxt;
+  end
+
   // a stage decodes once its own row is 0 or above
   logic [WIN_STAGES-1:0] active;
+  logic [WIN_STAGES-1:0] active_nxt;
 
   always_comb begin
     for (int unsigned t = 1; t <= WIN_STAGES; t++) begin
-      active[t-1] = (lead_r <= LEAD_W'(LEAD - 1 - back_offset(t)));
+      active[t-1]     = (lead_r <= LEAD_W'(LEAD - 1 - back_offset(t)));
+      active_nxt[t-1] = (lead_nxt <= LEAD_W'(LEAD - 1 - back_offset(t)));
     end
   end
+
+  assign o_phase_next = phase_nxt;
+  assign o_active_next = active_nxt;
 
   assign o_time = '{
           beat: i_beat,
