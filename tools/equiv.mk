@@ -26,18 +26,21 @@ EQUIV_GATED ?= 0
 # Limits
 # =============================================================================
 EQUIV_WALL    ?= 2400
-EQUIV_THREADS ?= 3
+EQUIV_THREADS ?= 2
 EQUIV_MEMORY  ?= 9663676416
 
 # =============================================================================
 # Runs
 # =============================================================================
-# The units of make synth-units and the parts of make synth, smallest first.
-# A part that stands in the top as a box has its own check.
-EQUIV_RUNS := yf_bch_hd_word yf_regs yf_ingress yf_txfrm yf_brd_enc yf_egress yf_stc_enc yf_siso yf_rxfrm
+# The units of make synth-units and make synth-stc-units and the parts of
+# make synth, smallest first. A part that stands in the top as a box has its
+# own check.
+EQUIV_RUNS := yf_regs yf_bch_hd_word yf_bch_hd_stc yf_ingress yf_txfrm yf_brd_enc yf_stc_enc yf_egress \
+              yf_siso yf_rxfrm
 EQUIV_FILES_yf_siso        = $(SYNTH_SOURCE)/$(FILELIST)
 EQUIV_FILES_yf_bch_hd_word = $(SYNTH_SOURCE)/$(FILELIST)
 EQUIV_GATED_yf_siso        = 1
+EQUIV_GATED_yf_bch_hd_stc  = 1
 
 .PHONY: equiv equiv-one equiv-%
 

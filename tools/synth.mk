@@ -26,7 +26,7 @@ SYNTH_SKIP ?= rtl/common/macros/yf_macros.f
 # =============================================================================
 # Run limits
 # =============================================================================
-SYNTH_THREADS ?= 4
+SYNTH_THREADS ?= 2
 SYNTH_PIN_TREES ?= 8
 
 # The output FIFO of yf_egress holds one register copy of its enables and
@@ -36,13 +36,15 @@ SYNTH_KEEP_REGISTERS ?= $(if $(filter yf_egress yf_top,$(SYNTH_TOP)),1,0)
 SYNTH_TIMEOUT ?= 2400
 
 # Every run writes its inner stages for the equivalence check (SYNTH_STAGES=0
-# leaves them out).
-SYNTH_STAGES ?= 1
+# leaves them out). The top run of make synth leaves them out, because they
+# took it from 5.0 to 7.3 GB and the top has no equivalence run.
+SYNTH_STAGES     ?= 1
+SYNTH_STAGES_TOP ?= 0
 
 # Every synthesis and timing process runs with its address space capped at
-# 10 GiB, so that a run that grows too far fails on its own rather than
+# 12 GiB, so that a run that grows too far fails on its own rather than
 # starving the other jobs of the machine.
-SYNTH_MEMORY ?= 10737418240
+SYNTH_MEMORY ?= 12884901888
 SYNTH_LIMIT   = prlimit --as=$(SYNTH_MEMORY) timeout $(SYNTH_TIMEOUT)
 
 # =============================================================================
@@ -436,7 +438,8 @@ synth:
 	  $(MAKE) --no-print-directory synth-part-$$part || exit 1; done
 	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(TOP) SYNTH_FILES=$(SYNTH_SOURCE)/$(FILELIST) \
 	  SYNTH_SKIP=$(SYNTH_SOURCE)/rtl/common/macros/yf_macros.f \
-	  SYNTH_BOXES="$(SYNTH_PARTS)" SYNTH_BUDGET="$(SYNTH_BUDGET_PARTS)" SYNTH_MODEL=0
+	  SYNTH_BOXES="$(SYNTH_PARTS)" SYNTH_BUDGET="$(SYNTH_BUDGET_PARTS)" SYNTH_MODEL=0 \
+	  SYNTH_STAGES=$(SYNTH_STAGES_TOP)
 	@$(MAKE) --no-print-directory synth-total
 
 synth-part-%:
