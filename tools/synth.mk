@@ -340,6 +340,9 @@ synth-models:
 	  mv $$model.part $$model; \
 	done
 
+# Worst slacks of a summary, setup and hold at both corners
+SYNTH_WORST := worst_ss_setup_ws_ps worst_ff_setup_ws_ps worst_ss_hold_ws_ps worst_ff_hold_ws_ps
+
 # The summary alone, from the reports of a run. Cells, registers, area and
 # macros are counted by OpenSTA on the timed netlist, and a run with kept
 # modules adds each of them once per instance in its shell.
@@ -369,7 +372,7 @@ synth-summary:
 	done; \
 	cells=$$own_cells; registers=$$own_registers; area=$$own_logic_area; \
 	macros=$$own_macros; macro_area=$$own_macro_area; \
-	worst_setup=$$setup_ss; worst_hold=$$hold_ff; \
+	worst_ss_setup=$$setup_ss; worst_ff_setup=$$setup_ff; worst_ss_hold=$$hold_ss; worst_ff_hold=$$hold_ff; \
 	kept=""; \
 	if [[ -n "$(strip $(SYNTH_KEEP))" ]]; then \
 	  for part in $(SYNTH_DIR)/parts/*/; do \
@@ -377,7 +380,7 @@ synth-summary:
 	    count=$$(grep -cE "^[[:space:]]*$$name[[:space:]]" $(SYNTH_TIMED) || true); \
 	    (( count > 0 )) || continue; \
 	    kept="$$kept $$name:$$count"; \
-	    for key in cells registers logic_area_um2 macros macro_area_um2 worst_ss_setup_ws_ps worst_ff_hold_ws_ps; do \
+	    for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST); do \
 	      [[ -n $$(figure $$part/summary.txt $$key) ]] || { echo "synth: FAILED, $$key of $$name is missing"; exit 1; }; \
 	    done; \
 	    cells=$$(( cells + count * $$(figure $$part/summary.txt cells) )); \
@@ -386,8 +389,11 @@ synth-summary:
 	    area=$$(awk -v a=$$area -v n=$$count -v b=$$(figure $$part/summary.txt logic_area_um2) 'BEGIN {printf "%.1f", a + n * b}'); \
 	    macro_area=$$(awk -v a=$$macro_area -v n=$$count -v b=$$(figure $$part/summary.txt macro_area_um2) \
 	      'BEGIN {printf "%.1f", a + n * b}'); \
-	    worst_setup=$$(awk -v a=$$worst_setup -v b=$$(figure $$part/summary.txt worst_ss_setup_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
-	    worst_hold=$$(awk -v a=$$worst_hold -v b=$$(figure $$part/summary.txt worst_ff_hold_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
+	    for check in ss_setup ff_setup ss_hold ff_hold; do \
+	      own=worst_$$check; \
+	      declare "worst_$$check=$$(awk -v a=$${!own} -v b=$$(figure $$part/summary.txt worst_$${check}_ws_ps) \
+	        'BEGIN {print (b < a) ? b : a}')"; \
+	    done; \
 	  done; \
 	  [[ -n $$kept ]] || { echo "synth: FAILED, no kept module in $(SYNTH_TIMED)"; exit 1; }; \
 	fi; \
@@ -406,7 +412,8 @@ synth-summary:
 	    sta_ff_setup_ws_ps $$setup_ff sta_ff_setup_tns_ps $$setup_tns_ff \
 	    sta_ff_hold_ws_ps $$hold_ff sta_ff_hold_tns_ps $$hold_tns_ff \
 	    sta_critical_start $$sta_start sta_critical_end $$sta_end sta_critical_cells $$sta_depth \
-	    worst_ss_setup_ws_ps $$worst_setup worst_ff_hold_ws_ps $$worst_hold; } > $(SYNTH_DIR)/summary.txt
+	    worst_ss_setup_ws_ps $$worst_ss_setup worst_ff_setup_ws_ps $$worst_ff_setup \
+	    worst_ss_hold_ws_ps $$worst_ss_hold worst_ff_hold_ws_ps $$worst_ff_hold; } > $(SYNTH_DIR)/summary.txt
 	@if (( $(SYNTH_GATES) )); then \
 	  results=$(SYNTH_DIR)/results.rpt; \
 	  wns=$$(awk '$$1 == "worst" && $$2 == "slack" {print $$3}' $$results); \
@@ -455,15 +462,17 @@ synth-total:
 	test -f $$top/summary.txt || { echo "synth: missing $$top/summary.txt"; exit 1; }; \
 	cells=$$(figure $$top cells); registers=$$(figure $$top registers); area=$$(figure $$top logic_area_um2); \
 	macros=$$(figure $$top macros); macro_area=$$(figure $$top macro_area_um2); \
-	setup=$$(figure $$top worst_ss_setup_ws_ps); hold=$$(figure $$top worst_ff_hold_ws_ps); \
+	for check in ss_setup ff_setup ss_hold ff_hold; do \
+	  declare "worst_$$check=$$(figure $$top worst_$${check}_ws_ps)"; \
+	  [[ -n $$(figure $$top worst_$${check}_ws_ps) ]] || { echo "synth: FAILED, worst_$${check}_ws_ps of $(TOP) is missing"; exit 1; }; \
+	done; \
 	for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
 	  count=$$(awk -v name=$$part '$$1 == name {print $$2}' $$top/boxes.rpt); \
 	  dir=$(SYNTH_BUILD)/$$part; \
 	  test -f $$dir/summary.txt || { echo "synth: missing $$dir/summary.txt"; exit 1; }; \
-	  for value in "$$count" "$$(figure $$dir cells)" "$$(figure $$dir registers)" "$$(figure $$dir logic_area_um2)" \
-	               "$$(figure $$dir macros)" "$$(figure $$dir macro_area_um2)" \
-	               "$$(figure $$dir worst_ss_setup_ws_ps)" "$$(figure $$dir worst_ff_hold_ws_ps)"; do \
-	    [[ -n $$value ]] || { echo "synth: FAILED, a figure of $$part is missing"; exit 1; }; \
+	  [[ -n $$count ]] || { echo "synth: FAILED, $$part is missing from $$top/boxes.rpt"; exit 1; }; \
+	  for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST); do \
+	    [[ -n $$(figure $$dir $$key) ]] || { echo "synth: FAILED, $$key of $$part is missing"; exit 1; }; \
 	  done; \
 	  cells=$$(( cells + count * $$(figure $$dir cells) )); \
 	  registers=$$(( registers + count * $$(figure $$dir registers) )); \
@@ -471,12 +480,15 @@ synth-total:
 	  area=$$(awk -v a=$$area -v n=$$count -v b=$$(figure $$dir logic_area_um2) 'BEGIN {printf "%.1f", a + n * b}'); \
 	  macro_area=$$(awk -v a=$$macro_area -v n=$$count -v b=$$(figure $$dir macro_area_um2) \
 	    'BEGIN {printf "%.1f", a + n * b}'); \
-	  setup=$$(awk -v a=$$setup -v b=$$(figure $$dir worst_ss_setup_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
-	  hold=$$(awk -v a=$$hold -v b=$$(figure $$dir worst_ff_hold_ws_ps) 'BEGIN {print (b < a) ? b : a}'); \
+	  for check in ss_setup ff_setup ss_hold ff_hold; do \
+	    own=worst_$$check; \
+	    declare "worst_$$check=$$(awk -v a=$${!own} -v b=$$(figure $$dir worst_$${check}_ws_ps) 'BEGIN {print (b < a) ? b : a}')"; \
+	  done; \
 	done; \
 	{ printf '%-22s %s\n' top $(TOP) parts "$(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS)" cells $$cells registers $$registers \
 	    logic_area_um2 $$area macros $$macros macro_area_um2 $$macro_area \
-	    worst_ss_setup_ws_ps $$setup worst_ff_hold_ws_ps $$hold; } | tee $$top/total.txt
+	    worst_ss_setup_ws_ps $$worst_ss_setup worst_ff_setup_ws_ps $$worst_ff_setup \
+	    worst_ss_hold_ws_ps $$worst_ss_hold worst_ff_hold_ws_ps $$worst_ff_hold; } | tee $$top/total.txt
 	@echo "synth: $(TOP) and its parts done ($(SYNTH_BUILD))"
 
 # Every unit is run even after a failure, and the target fails at the end.
@@ -503,21 +515,21 @@ synth-stc-units:
 # synth-units must be there, and a staircase unit not yet run is listed so.
 synth-table:
 	@figure() { awk -v key=$$2 '$$1 == key {print $$2; exit}' $$1/summary.txt; }; \
-	row() { printf '%-34s %10s %9s %12s %7s %12s %9s %8s  %s\n' "$$@"; }; \
+	row() { printf '%-34s %10s %9s %12s %7s %12s %9s %9s %8s %8s  %s\n' "$$@"; }; \
 	line() { \
 	  dir=$$1; name=$$2; target=$$3; \
-	  for key in cells registers logic_area_um2 macros macro_area_um2 worst_ss_setup_ws_ps worst_ff_hold_ws_ps; do \
+	  for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST); do \
 	    [[ -n $$(figure $$dir $$key) ]] || { echo "synth: FAILED, $$key missing from $$dir/summary.txt"; return 1; }; done; \
 	  row "$$name" $$(figure $$dir cells) $$(figure $$dir registers) $$(figure $$dir logic_area_um2) \
-	    $$(figure $$dir macros) $$(figure $$dir macro_area_um2) $$(figure $$dir worst_ss_setup_ws_ps) \
-	    $$(figure $$dir worst_ff_hold_ws_ps) "$$target"; }; \
-	row run cells registers logic_um2 macros macro_um2 setup_ss hold_ff target; \
+	    $$(figure $$dir macros) $$(figure $$dir macro_area_um2) \
+	    $$(for key in $(SYNTH_WORST); do figure $$dir $$key; done) "$$target"; }; \
+	row run cells registers logic_um2 macros macro_um2 setup_ss setup_ff hold_ss hold_ff target; \
 	for pair in $(SYNTH_UNITS); do unit=$${pair%%:*}; \
 	  test -f $(SYNTH_BUILD)/$$unit/summary.txt || { echo "synth: FAILED, $$unit has not been run"; exit 1; }; \
 	  line $(SYNTH_BUILD)/$$unit $$unit "make synth-units" || exit 1; done; \
 	for pair in $(SYNTH_STC_UNITS); do unit=$${pair%%:*}; \
 	  if test -f $(SYNTH_BUILD)/$$unit/summary.txt; then line $(SYNTH_BUILD)/$$unit $$unit "make synth-stc-units" || exit 1; \
-	  else row $$unit - - - - - - - "not run"; fi; done; \
+	  else row $$unit - - - - - - - - - "not run"; fi; done; \
 	for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
 	  test -f $(SYNTH_BUILD)/$$part/summary.txt || { echo "synth: FAILED, $$part has not been run"; exit 1; }; \
 	  line $(SYNTH_BUILD)/$$part $$part "make synth" || exit 1; \
@@ -529,5 +541,7 @@ synth-table:
 	line $(SYNTH_BUILD)/$(TOP) "$(TOP) top run" "make synth" || exit 1; \
 	dir=$(SYNTH_BUILD)/$(TOP); \
 	total() { awk -v key=$$1 '$$1 == key {print $$2; exit}' $$dir/total.txt; }; \
+	for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST); do \
+	  [[ -n $$(total $$key) ]] || { echo "synth: FAILED, $$key missing from $$dir/total.txt"; exit 1; }; done; \
 	row "whole design" $$(total cells) $$(total registers) $$(total logic_area_um2) $$(total macros) \
-	  $$(total macro_area_um2) $$(total worst_ss_setup_ws_ps) $$(total worst_ff_hold_ws_ps) "make synth"
+	  $$(total macro_area_um2) $$(for key in $(SYNTH_WORST); do total $$key; done) "make synth"
