@@ -84,9 +84,9 @@ gatesim:
 
 # One unit alone on its own netlist, in a test whose testbench reads only the
 # ports of the unit (GATESIM_UNIT, GATESIM_UNIT_TEST, GATESIM_UNIT_LIST).
-GATESIM_UNIT      ?= yf_stc_enc
-GATESIM_UNIT_TEST ?= stc_enc
-GATESIM_UNIT_LIST ?= rtl/tx/yf_stc_enc.f
+GATESIM_UNIT      ?= yf_rxfrm
+GATESIM_UNIT_TEST ?= rxfrm_loopback
+GATESIM_UNIT_LIST ?= rtl/rx/yf_rxfrm.f
 
 gatesim-unit:
 	@$(MAKE) --no-print-directory gatesim GATESIM_TEST=$(GATESIM_UNIT_TEST) \
