@@ -118,11 +118,23 @@ the same reason there.
        decode and final parts of the staircase window were not synthesized
        again after their changes.
    * - Whole-design timing
-     - ``make synth`` times each budgeted box as a cell whose arcs hold its
-       port budgets, and the lane now has a summary at both corners. The
-       top was not synthesized on the final RTL (the first run was stopped
-       by the out-of-memory killer at 7.3 GB on a shared machine and the
-       second by hand), so there is no whole-design figure.
+     - There is no whole-design figure, and ``make synth-total`` fails for
+       want of a top run. The top now holds the staircase decoder, which
+       ``make synth`` takes whole into the top run, so that run would hold
+       about 3.2 million cells and need some 14 GB by the rate of the last
+       top run, past the 12 GiB cap of one run. On ``d8ba5e9`` it was
+       stopped by the out-of-memory killer at 7.3 GB and then by hand, and
+       on ``04fac38`` it was not started. The staircase decoder must stand
+       in the top as parts first, and its inner decoder and window cannot
+       both be budgeted boxes, because the wire between two stubs misses by
+       0.2 of the period whatever its logic (``syn/README.rst`` section 5).
+       On ``04fac38`` the engines were run again (``make
+       synth-part-yf_siso``, ``make synth-part-yf_bch_hd_word``). The lane
+       was not, because the runs above 4 GB go one at a time and others
+       held that turn, and its figures of ``d8ba5e9`` stand for the same
+       synthesized RTL. Until the top is run, the paths between the units
+       of the top, the braided window outside its lanes and the paths
+       between the lanes and the engines are timed by no run.
    * - Window registers
      - The braided window keeps about 290 kbit of pipeline registers per
        lane outside its macros (``doc/braided_window.rst`` section 5.2),
@@ -257,20 +269,23 @@ the same reason there.
        coder but not that it is empty inside when the gate closes.
    * - Equivalence
      - The routed netlists of the ten laid-out units and the synthesized
-       netlists of ``yf_regs``, ``yf_bch_hd_word``, ``yf_ingress``,
-       ``yf_txfrm``, ``yf_brd_enc`` and ``yf_stc_enc`` are proved equal to
-       their RTL, whose logic is unchanged in this release. ``yf_egress``
-       was proved before its FIFO and pacing changes, and not since. The
+       netlists of ``yf_regs``, ``yf_bch_hd_word``, ``yf_bch_hd_stc``,
+       ``yf_ingress``, ``yf_txfrm``, ``yf_brd_enc``, ``yf_stc_enc`` and
+       ``yf_egress`` are proved equal to their RTL (``make equiv``,
+       ``syn/README.rst`` section 6.3). The
        proofs of units with a clock gate run without the control rule, so
        glitches and crossings there are unchecked, and the reference of
        ``yf_rxfrm_lock`` holds an unknown
        value, so its proof takes unknown values as don't care. The
-       synthesized ``yf_siso`` gave no verdict in 499 s and was stopped.
-       ``yf_rxfrm``, the lane and the top have not been proved.
+       synthesized ``yf_siso`` gave no verdict in 499 s, and again in 300 s
+       when it passed 4 GB, and was stopped both times. ``yf_rxfrm``, the
+       lane and the top have not been proved.
    * - Gate-level runs
-     - Only the synthesized ``yf_stc_enc`` has run at gate level
-       (``make gatesim-unit``, passed from unknown values). The top was not
-       synthesized, so the whole netlist has not run. ``tb_top`` reads
+     - Only the synthesized ``yf_rxfrm`` and ``yf_stc_enc`` have run at
+       gate level (``make gatesim-unit``, passed from unknown values, with
+       every control output of the framer known in every cycle after
+       reset). The top was not synthesized, so the whole netlist has not
+       run, and the check after reset has not run on it. ``tb_top`` reads
        seven internal nets of ``yf_top``, and the soft engine and BCH
        testbenches read ``u_dut.LATENCY``, which a netlist need not keep.
    * - Stall proofs
