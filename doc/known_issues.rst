@@ -124,7 +124,9 @@ the same reason there.
        about 3.2 million cells and need some 14 GB by the rate of the last
        top run, past the 12 GiB cap of one run. On ``d8ba5e9`` it was
        stopped by the out-of-memory killer at 7.3 GB and then by hand, and
-       on ``04fac38`` it was not started. The staircase decoder must stand
+       on ``04fac38`` it waited 12 minutes for the turn of the larger jobs
+       of the shared machine and was withdrawn unstarted, so the estimate is
+       not measured. The staircase decoder must stand
        in the top as parts first, and its inner decoder and window cannot
        both be budgeted boxes, because the wire between two stubs misses by
        0.2 of the period whatever its logic (``syn/README.rst`` section 5).
