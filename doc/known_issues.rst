@@ -120,16 +120,13 @@ the same reason there.
        about 3.2 million cells and need some 14 GB by the rate of the last
        top run, past the 12 GiB cap of one run. On ``d8ba5e9`` it was
        stopped by the out-of-memory killer at 7.3 GB and then by hand, and
-       on ``04fac38`` it waited 12 minutes for the turn of the larger jobs
-       of the shared machine and was withdrawn unstarted, so the estimate is
-       not measured. The staircase decoder must stand
+       on ``04fac38`` it was not run, so the estimate is not measured. The staircase decoder must stand
        in the top as parts first, and its inner decoder and window cannot
        both be budgeted boxes, because the wire between two stubs misses by
        0.2 of the period whatever its logic (``syn/README.rst`` section 5).
        On ``04fac38`` the engines were run again (``make
        synth-part-yf_siso``, ``make synth-part-yf_bch_hd_word``). The lane
-       was not, because the runs above 4 GB go one at a time and others
-       held that turn, and its figures of ``d8ba5e9`` stand for the same
+       was not run again, and its figures of ``d8ba5e9`` stand for the same
        synthesized RTL. Until the top is run, the paths between the units
        of the top, the braided window outside its lanes and the paths
        between the lanes and the engines are timed by no run.
