@@ -109,12 +109,20 @@ the same reason there.
        it completes, so layout must add hold buffers on these 8,192 pins.
        The staircase arrival meets the layout estimate by 6 ps. The soft
        stages of the braided lane meet the clock with the batch select
-       registered per engine and column (+80.3 and +62.5 ps), but the shell
-       of the lane misses by 1,986.8 ps, and its hold by 26.5 ps, at the
-       write data and address pins of its bank macros, which one AND3 and
-       one inverter drive (``make synth-part-yf_brd_win_lane``), the same
-       fault that the FIFO had. The layout estimate of the lane meets the
-       clock by 29 ps. ``yf_ingress`` meets the clock by 0.6 ps. The
+       registered per engine and column (+58.8 and +95.7 ps). The shell of
+       the lane missed by 1,986.8 ps at the write data and address pins of
+       its bank macros, which one AND3 and one inverter drove. Every macro
+       pin is now driven by registers of its own macro, loaded a cycle ahead
+       (2,088 per lane), and the worst path into a macro pin has 491.0
+       ps of slack at the slow corner. The shell still shows -347.8 ps on
+       the stage 3 bypass wire between the stage 2 and stage 3 boxes, which
+       the box budgets leave 0.2 of the period short whatever its delay,
+       and hold misses by 26.0 ps at the fast corner on the write data of a
+       G macro, one gate behind a box output (``make
+       synth-part-yf_brd_win_lane``, ``syn/README.rst`` section 7). The
+       layout estimate of the lane misses the clock by 29 ps on a port to
+       port path through the batch select of stage 4. ``yf_ingress`` meets
+       the clock by 0.6 ps. The
        decode and final parts of the staircase window were not synthesized
        again after their changes.
    * - Whole-design timing
