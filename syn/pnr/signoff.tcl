@@ -32,3 +32,10 @@ close $channel
 
 report_checks -path_delay max -corner WC -group_path_count 3 -digits 1 >> $report
 report_checks -path_delay min -corner BC -group_path_count 3 -digits 1 >> $report
+
+# =============================================================================
+# Clock tree
+# =============================================================================
+# The minimum port delays of yf_pnr.sdc are taken from these figures.
+report_clock_latency -corner BC -digits 1 >> $report
+report_clock_skew -hold -corner BC -digits 1 >> $report

@@ -14,10 +14,22 @@ create_clock -name core_clk -period $clock_period [get_ports i_clk]
 # Port budgets
 # =============================================================================
 # Stream ports leave 40 percent of the period to the logic outside the unit,
-# and the APB ports of yf_regs 25 percent. Minimum delays are 0, so hold is
-# checked against an outside register on the same edge.
+# and the APB ports of yf_regs 25 percent.
 set stream_delay [expr {0.40 * $clock_period}]
 set apb_delay    [expr {0.25 * $clock_period}]
+
+# In the block the register on the far side of a port hangs on the same
+# clock tree as the unit's own registers. The minimum delays therefore take
+# the latency of that tree at BC, less the skew margin at inputs and plus it
+# at outputs, instead of an outside register on the ideal clock edge. The
+# latency is the earliest register clock pin of yf_regs (47.3 ps, with 12.4
+# ps of skew), laid out with the settings of 0fc9c49 by make pnr-yf_regs,
+# the shallower of the two small units measured. The margin covers the 14.0
+# ps of skew of yf_bch_hd_word in the same runs.
+set tree_latency_bc 47.3
+set tree_skew_bc    15.0
+set input_hold      [expr {$tree_latency_bc - $tree_skew_bc}]
+set output_hold     [expr {-($tree_latency_bc + $tree_skew_bc)}]
 
 set unit_inputs  [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
@@ -29,15 +41,15 @@ set apb_outputs  [get_ports -quiet {o_apb_*}]
 # =============================================================================
 # The APB delays replace the stream delays on their ports.
 set_input_delay  -clock core_clk -max $stream_delay $unit_inputs
-set_input_delay  -clock core_clk -min 0.0           $unit_inputs
+set_input_delay  -clock core_clk -min $input_hold   $unit_inputs
 set_output_delay -clock core_clk -max $stream_delay $unit_outputs
-set_output_delay -clock core_clk -min 0.0           $unit_outputs
+set_output_delay -clock core_clk -min $output_hold  $unit_outputs
 
 if {[llength $apb_inputs] > 0} {
-  set_input_delay  -clock core_clk -max $apb_delay $apb_inputs
-  set_input_delay  -clock core_clk -min 0.0        $apb_inputs
-  set_output_delay -clock core_clk -max $apb_delay $apb_outputs
-  set_output_delay -clock core_clk -min 0.0        $apb_outputs
+  set_input_delay  -clock core_clk -max $apb_delay  $apb_inputs
+  set_input_delay  -clock core_clk -min $input_hold $apb_inputs
+  set_output_delay -clock core_clk -max $apb_delay  $apb_outputs
+  set_output_delay -clock core_clk -min $output_hold $apb_outputs
 }
 
 # =============================================================================
