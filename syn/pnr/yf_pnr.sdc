@@ -21,15 +21,28 @@ set apb_delay    [expr {0.25 * $clock_period}]
 # In the block the register on the far side of a port hangs on the same
 # clock tree as the unit's own registers. The minimum delays therefore take
 # the latency of that tree at BC, less the skew margin at inputs and plus it
-# at outputs, instead of an outside register on the ideal clock edge. The
-# latency is the earliest register clock pin of yf_regs (47.3 ps, with 12.4
-# ps of skew), laid out with the settings of 0fc9c49 by make pnr-yf_regs,
-# the shallower of the two small units measured. The margin covers the 14.0
-# ps of skew of yf_bch_hd_word in the same runs.
-set tree_latency_bc 47.3
-set tree_skew_bc    15.0
-set input_hold      [expr {$tree_latency_bc - $tree_skew_bc}]
-set output_hold     [expr {-($tree_latency_bc + $tree_skew_bc)}]
+# at outputs, instead of an outside register on the ideal clock edge.
+#
+# A unit of the table uses the earliest register clock pin of its own tree
+# and a margin above its skew, read from the run given below. Any other unit
+# takes the tree of yf_regs, the shallowest measured, which credits a deeper
+# tree less than its own latency would.
+#
+#   yf_regs         make pnr-yf_regs, settings 0fc9c49, routed, skew 12.4 ps
+#   yf_rxfrm_words  make pnr-yf_rxfrm_words, settings 6defa3a, clock tree
+#                   stage, skew 24.4 ps
+set tree_bc {
+  yf_regs        {47.3 15.0}
+  yf_rxfrm_words {95.0 25.0}
+}
+
+set tree_unit yf_regs
+if {[dict exists $tree_bc $::env(DESIGN_NAME)]} {
+  set tree_unit $::env(DESIGN_NAME)
+}
+lassign [dict get $tree_bc $tree_unit] tree_latency_bc tree_skew_bc
+set input_hold  [expr {$tree_latency_bc - $tree_skew_bc}]
+set output_hold [expr {-($tree_latency_bc + $tree_skew_bc)}]
 
 set unit_inputs  [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
