@@ -28,7 +28,7 @@ set apb_delay    [expr {0.25 * $clock_period}]
 # takes the tree of yf_regs, the shallowest measured, which credits a deeper
 # tree less than its own latency would.
 #
-#   yf_regs         make pnr-yf_regs, settings 0fc9c49, routed, skew 12.4 ps
+#   yf_regs         make pnr-yf_regs, settings 0fc9c49, routed, skew 12.6 ps
 #   yf_rxfrm_words  make pnr-yf_rxfrm_words, settings 6defa3a, clock tree
 #                   stage, skew 24.4 ps
 set tree_bc {
