@@ -31,9 +31,12 @@ set apb_delay    [expr {0.25 * $clock_period}]
 #   yf_regs         make pnr-yf_regs, settings 0fc9c49, routed, skew 12.6 ps
 #   yf_rxfrm_words  make pnr-yf_rxfrm_words, settings 6defa3a, clock tree
 #                   stage, skew 24.4 ps
+#   yf_rxfrm_shift  make pnr-yf_rxfrm_shift, settings af87829, routed, skew
+#                   27.3 ps
 set tree_bc {
-  yf_regs        {47.3 15.0}
-  yf_rxfrm_words {95.0 25.0}
+  yf_regs        {47.3  15.0}
+  yf_rxfrm_words {95.0  25.0}
+  yf_rxfrm_shift {111.7 30.0}
 }
 
 set tree_unit yf_regs
