@@ -198,19 +198,26 @@ the same reason there.
        ``make ber-window`` exits with 1. The case has not been analysed or
        run on the RTL, and the fixed-point model left none.
    * - Layout
-     - ``make pnr`` laid out ten units (``syn/README.rst`` section 9). Eight
-       meet every sign-off condition. ``yf_rxfrm_pilot`` misses setup at WC
-       by 41.6 ps on the path from ``i_window`` to ``o_los``, which has no
-       register and keeps 0.2 of the period as a unit alone, and
-       ``yf_rxfrm_words`` misses hold at BC by 93.1 ps, because every one of
-       its 5,635 output registers needs hold delay and the repair filled
-       the core. ``yf_rxfrm_corr``, ``yf_egress``, ``yf_ham_sd``,
-       ``yf_bch_hd_stc``, ``yf_brd_enc``, ``yf_stc_enc`` and the window parts
-       were not laid out, and the logic around the units (framer shell,
-       lane shell, windows, decoders, top) is laid out by no run. Hold
-       against inputs with a minimum delay of 0 from the clock source costs
-       about 50,000 delay cells in ``yf_siso`` and 80,000 in
-       ``yf_rxfrm_shift``. ``make pnr`` as one target has not been run.
+     - Nineteen units of ``make pnr`` have been laid out (``syn/README.rst``
+       section 9). Every last run meets every sign-off condition except
+       that of ``yf_rxfrm_pilot``, which misses setup at WC by 41.6 ps on
+       the path from ``i_window`` to ``o_los``. That path has no register
+       and keeps 0.2 of the period as a unit alone. The units of section
+       9.7 were not laid out, and the logic around the units (framer
+       shell, lane shell, windows, decoders, top) is laid out by no run.
+       ``make pnr`` as one target has not been run.
+   * - Minimum port delays of layout
+     - The minimum port delays assume that the register beyond a port sits
+       on a tree with the latency and skew of the unit's own tree. In the
+       block the tree is deeper and the two registers can sit on distant
+       branches, so the margin holds only as far as the block's skew
+       between them stays within it, which no run has measured. Only
+       ``yf_regs``, ``yf_rxfrm_words`` and ``yf_rxfrm_shift`` have their
+       own tree in the constraints. Every other unit takes the tree of
+       ``yf_regs`` (47.3 ps at BC), so a deep tree such as that of
+       ``yf_siso`` (171.0 ps) still takes most of its delay cells, and the
+       three smallest units have trees shallower than that credit, by up
+       to 20.1 ps, which their hold slack covers.
    * - Mutants
      - 73 live rows, 34 in control logic. In the run of ``make check`` of
        this release 60 were killed, 11 proved equivalent and 2 waived
