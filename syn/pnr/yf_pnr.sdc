@@ -25,8 +25,8 @@ set apb_delay    [expr {0.25 * $clock_period}]
 #
 # A unit of the table uses the earliest register clock pin of its own tree
 # and a margin above its skew, read from the run given below. Any other unit
-# takes the tree of yf_regs, the shallowest measured, which credits a deeper
-# tree less than its own latency would.
+# takes the tree of yf_regs, which credits a deeper tree less than its own
+# latency would.
 #
 #   yf_regs         make pnr-yf_regs, settings 0fc9c49, routed, skew 12.6 ps
 #   yf_rxfrm_words  make pnr-yf_rxfrm_words, settings 6defa3a, clock tree
