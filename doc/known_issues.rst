@@ -198,7 +198,7 @@ the same reason there.
        ``make ber-window`` exits with 1. The case has not been analysed or
        run on the RTL, and the fixed-point model left none.
    * - Layout
-     - Twenty units of ``make pnr`` have been laid out (``syn/README.rst``
+     - Twenty-two units of ``make pnr`` have been laid out (``syn/README.rst``
        section 9). Every last run meets every sign-off condition except
        that of ``yf_rxfrm_pilot``, which misses setup at WC by 41.6 ps on
        the path from ``i_window`` to ``o_los``. That path has no register
