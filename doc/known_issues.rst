@@ -215,9 +215,9 @@ the same reason there.
        ``yf_regs``, ``yf_rxfrm_words`` and ``yf_rxfrm_shift`` have their
        own tree in the constraints. Every other unit takes the tree of
        ``yf_regs`` (47.3 ps at BC), so a deep tree such as that of
-       ``yf_siso`` (171.0 ps) still takes most of its delay cells, and the
-       three smallest units have trees shallower than that credit, by up
-       to 20.1 ps, which their hold slack covers.
+       ``yf_siso`` (171.0 ps) still takes most of its delay cells, and four
+       small window parts have trees shallower than that credit, by up to
+       20.1 ps, which their hold slack covers.
    * - Mutants
      - 73 live rows, 34 in control logic. In the run of ``make check`` of
        this release 60 were killed, 11 proved equivalent and 2 waived
