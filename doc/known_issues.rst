@@ -224,16 +224,25 @@ the same reason there.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - ``make pnr`` laid out ten units (``syn/README.rst`` section 9). Nine
-       meet every sign-off condition. ``yf_rxfrm_words`` misses hold at BC
-       by 93.1 ps, because every one of its 5,635 output registers needs
-       hold delay and the repair filled the core. ``yf_rxfrm_corr``, ``yf_egress``, ``yf_ham_sd``,
-       ``yf_bch_hd_stc``, ``yf_brd_enc``, ``yf_stc_enc`` and the window parts
-       were not laid out, and the logic around the units (framer shell,
-       lane shell, windows, decoders, top) is laid out by no run. Hold
-       against inputs with a minimum delay of 0 from the clock source costs
-       about 50,000 delay cells in ``yf_siso`` and 80,000 in
-       ``yf_rxfrm_shift``. ``make pnr`` as one target has not been run.
+     - Twenty-two units of ``make pnr`` have been laid out (``syn/README.rst``
+       section 9). The last run of every one of them meets every
+       sign-off condition, ``yf_rxfrm_pilot`` included since its ``o_los``
+       leaves a register (+95.0 ps at WC). The units of section
+       9.7 were not laid out, and the logic around the units (framer
+       shell, lane shell, windows, decoders, top) is laid out by no run.
+       ``make pnr`` as one target has not been run.
+   * - Minimum port delays of layout
+     - The minimum port delays assume that the register beyond a port sits
+       on a tree with the latency and skew of the unit's own tree. In the
+       block the tree is deeper and the two registers can sit on distant
+       branches, so the margin holds only as far as the block's skew
+       between them stays within it, which no run has measured. Only
+       ``yf_regs``, ``yf_rxfrm_words`` and ``yf_rxfrm_shift`` have their
+       own tree in the constraints. Every other unit takes the tree of
+       ``yf_regs`` (47.3 ps at BC), so a deep tree such as that of
+       ``yf_siso`` (171.0 ps) still takes most of its delay cells, and four
+       small window parts have trees shallower than that credit, by up to
+       20.1 ps, which their hold slack covers.
    * - Mutants
      - 73 live rows, 34 in control logic. In the run of ``make check`` of
        this release 60 were killed, 11 proved equivalent and 2 waived

@@ -14,10 +14,38 @@ create_clock -name core_clk -period $clock_period [get_ports i_clk]
 # Port budgets
 # =============================================================================
 # Stream ports leave 40 percent of the period to the logic outside the unit,
-# and the APB ports of yf_regs 25 percent. Minimum delays are 0, so hold is
-# checked against an outside register on the same edge.
+# and the APB ports of yf_regs 25 percent.
 set stream_delay [expr {0.40 * $clock_period}]
 set apb_delay    [expr {0.25 * $clock_period}]
+
+# In the block the register on the far side of a port hangs on the same
+# clock tree as the unit's own registers. The minimum delays therefore take
+# the latency of that tree at BC, less the skew margin at inputs and plus it
+# at outputs, instead of an outside register on the ideal clock edge.
+#
+# A unit of the table uses the earliest register clock pin of its own tree
+# and a margin above its skew, read from the run given below. Any other unit
+# takes the tree of yf_regs, which credits a deeper tree less than its own
+# latency would.
+#
+#   yf_regs         make pnr-yf_regs, settings 0fc9c49, routed, skew 12.6 ps
+#   yf_rxfrm_words  make pnr-yf_rxfrm_words, settings 6defa3a, clock tree
+#                   stage, skew 24.4 ps
+#   yf_rxfrm_shift  make pnr-yf_rxfrm_shift, settings af87829, routed, skew
+#                   27.3 ps
+set tree_bc {
+  yf_regs        {47.3  15.0}
+  yf_rxfrm_words {95.0  25.0}
+  yf_rxfrm_shift {111.7 30.0}
+}
+
+set tree_unit yf_regs
+if {[dict exists $tree_bc $::env(DESIGN_NAME)]} {
+  set tree_unit $::env(DESIGN_NAME)
+}
+lassign [dict get $tree_bc $tree_unit] tree_latency_bc tree_skew_bc
+set input_hold  [expr {$tree_latency_bc - $tree_skew_bc}]
+set output_hold [expr {-($tree_latency_bc + $tree_skew_bc)}]
 
 set unit_inputs  [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
@@ -29,15 +57,15 @@ set apb_outputs  [get_ports -quiet {o_apb_*}]
 # =============================================================================
 # The APB delays replace the stream delays on their ports.
 set_input_delay  -clock core_clk -max $stream_delay $unit_inputs
-set_input_delay  -clock core_clk -min 0.0           $unit_inputs
+set_input_delay  -clock core_clk -min $input_hold   $unit_inputs
 set_output_delay -clock core_clk -max $stream_delay $unit_outputs
-set_output_delay -clock core_clk -min 0.0           $unit_outputs
+set_output_delay -clock core_clk -min $output_hold  $unit_outputs
 
 if {[llength $apb_inputs] > 0} {
-  set_input_delay  -clock core_clk -max $apb_delay $apb_inputs
-  set_input_delay  -clock core_clk -min 0.0        $apb_inputs
-  set_output_delay -clock core_clk -max $apb_delay $apb_outputs
-  set_output_delay -clock core_clk -min 0.0        $apb_outputs
+  set_input_delay  -clock core_clk -max $apb_delay  $apb_inputs
+  set_input_delay  -clock core_clk -min $input_hold $apb_inputs
+  set_output_delay -clock core_clk -max $apb_delay  $apb_outputs
+  set_output_delay -clock core_clk -min $output_hold $apb_outputs
 }
 
 # =============================================================================
