@@ -150,23 +150,37 @@ the same reason there.
        lives about 60. Storing what a stage reads, which would cut the
        reads, widened the fields and needed more macros.
    * - Verilator build
-     - The coverage build of the top-level testbench took 773 s and 6.6 GB
-       with eight jobs in the run of ``make check`` of this release
-       (``make coverage``), within the 15 minutes and 12 GB aimed at, while
-       the lint, the simulator tests, the proofs and the schedule check ran
-       beside it.
+     - The coverage build of the top-level testbench took 1,676 s of wall
+       time and 1,509 s of CPU time at 4.8 GB on two cores beside the
+       mutants (``make coverage`` in ``make check`` on ``e6e55d9``), past
+       the 15 minutes aimed at. It is the longest chain of the 2-core run.
+       Most of its C++ is one coroutine of the tests of ``tb_top``, into
+       which Verilator inlines the tasks of the APB model at every call.
+       Verilator 5.052 refuses to keep these tasks out of line, because
+       they write variables of their module and drive the bus beside
+       nonblocking assignments. A lower optimisation level of the C++
+       compile was not measured.
+   * - Testbench coverage setting
+     - Leaving the files of ``dv/tb`` out of the coverage instrumentation
+       (``coverage_off`` in ``dv/tb/yf_sim.vlt``) failed ``rx_clean``,
+       ``rx_backpressure`` and ``stc_rx_backpressure`` in the coverage
+       build: the host sink dropped no beat under backpressure and
+       ``rx_clean`` ran into its watchdog. The setting was taken out again.
+       The ready patterns of the bus-functional models are meant to be the
+       same in every build, so the cause, which has not been found, is a
+       weakness of the testbench or of the build.
    * - Coverage
      - ``make coverage`` is part of ``make check`` and fails below 90
        percent of the lines or branches of ``yf_top``. Over its 27 runs it
-       reads 96.5 percent of lines and 97.4 percent of branches, with
-       ``yf_stc_enc`` at 79.6 percent of its lines, ``yf_txfrm`` at 84.0
-       and ``yf_stc_dec`` at 88.1 (``dv/tests/README.rst`` section 6.2). 13
-       of the 63 cover-point bins are not hit: SD raised and cleared with
-       its interrupt cause, the braided correction of three errors, which
-       the t=2 code cannot make, a flush in beat 4 of a slot and in
-       staircase egress slots 6 and 7, the injector decades 1e-3 to 1e-5
-       and 1e-8, and a change to staircase mode while unlocked
-       (section 6.3). The bursts across a block row or a staircase block
+       reads 96.8 percent of lines and 97.5 percent of branches over 32 runs,
+       with ``yf_stc_enc`` at 79.6 percent of its lines, ``yf_txfrm`` at
+       84.0 and ``yf_stc_dec`` at 88.3 (``dv/tests/README.rst`` section
+       6.2). 9 of the 63 cover-point bins are not hit: the braided
+       correction of three errors, which the t=2 code cannot make, a flush
+       in beat 4 of a slot and in staircase egress slots 6 and 7, the
+       injector decades 1e-3 to 1e-5 and 1e-8, although ``inject`` writes
+       rates of 1e-3 and 1e-4, and a change to staircase mode while
+       unlocked (section 6.3). The bursts across a block row or a staircase block
        boundary have no bin, and the refused bin of a hard decoder counts
        every refusal, not only t+1 patterns.
    * - Engine enable fanout
@@ -245,8 +259,13 @@ the same reason there.
        20.1 ps, which their hold slack covers.
    * - Mutants
      - 73 live rows, 34 in control logic. In the run of ``make check`` of
-       this release 60 were killed, 11 proved equivalent and 2 waived
-       (``make mutants``, 1,169 s). Rows prove equivalent on the mutated
+       the 2-core run of ``make check`` on ``e6e55d9`` 60 were killed, 11
+       proved equivalent and 2 waived (``make mutants``, 1,514 s, 2,095 s
+       of CPU time). The rows that a long top-level or decoder test killed
+       now name short tests of the regression lists, each seen to kill
+       them (``dv/tests/README.rst`` section 7.1). ``m052`` is killed by an
+       injected error that lands in the frame header on the fixed seed of
+       ``inject_short``. Rows prove equivalent on the mutated
        modules before anything is simulated, by netlist identity where
        both copies elaborate the same and otherwise by the Yosys
        equivalence flow. ``m067`` lies in a function of a package and is
@@ -260,15 +279,14 @@ the same reason there.
        read uses, and is killed by the assertion that these columns are
        written as zeros.
    * - CI run time
-     - ``make check`` through ``.ci/run`` on a clean clone with an empty
-       ``HOME`` passed in 2,012 s on 8 cores (lint 829 s, test-sim 667 s,
-       coverage 1,689 s, mutants 1,169 s after test-sim and lint, formal
-       698 s, schedule 714 s, elab 156 s), over the 30 minutes aimed at.
-       The 2-core time has not been measured. The top-level tests now run
-       once, in the coverage build, and the mutants wait for the lint and
-       run on half of the cores, because they start runs without looking
-       at memory and the first run of this release lost its lint to the
-       out-of-memory killer.
+     - ``make check`` through ``.ci/run`` on a clean clone of ``e6e55d9``
+       with an empty ``HOME`` passed in 4,874 s on two cores (``taskset -c
+       0,1``), within the 100 minutes allowed, with 9,687 s of CPU time.
+       Its longest chain is lint, the schedule check, the elaboration
+       check, the proofs and the coverage build with its runs, one after
+       another in one lane (``dv/tests/README.rst`` section 7). On 8 cores, on ``b97623f``, it
+       passed in 1,606 s with 12,181 s of CPU time, within the 30 minutes
+       aimed at.
    * - Idle mode clock gates
      - A gate of the idle mode closes 64 cycles after its mode, reset and
        the stop of its direction have all ended. The 64 cycles are a margin
@@ -276,7 +294,8 @@ the same reason there.
        not a derived figure, and the assertions check the ports of a gated
        coder but not that it is empty inside when the gate closes.
    * - Equivalence
-     - The routed netlists of the ten laid-out units and the synthesized
+     - The routed netlists of the laid-out units of ``syn/README.rst``
+       section 9.5 and the synthesized
        netlists of ``yf_regs``, ``yf_bch_hd_word``, ``yf_bch_hd_stc``,
        ``yf_ingress``, ``yf_txfrm``, ``yf_brd_enc``, ``yf_stc_enc`` and
        ``yf_egress`` are proved equal to their RTL (``make equiv``,
