@@ -461,8 +461,8 @@ the components of its wrong bits, and ``--seed`` with a single point in
 The Es/N0 at a post-FEC BER of 1e-4 of both variants on the window
 schedule, measured by ``make ber-window BER_ARGS="--workers 2"``, is given
 in the following table with the figures of section 7.4 on the idealised
-schedule. The run took 4,962 s with two worker processes on a loaded
-machine.
+schedule. The full run on ``570f8ab`` took 1,979 s with two worker
+processes on a machine shared with other jobs, and passed.
 
 ========  =========  =============  ===========  =======  ==================================
 Variant   Schedule   Es/N0 at 1e-4  Bits         Errors   Command
@@ -480,12 +480,11 @@ schedule costs both variants about 0.09 dB against the idealised schedule.
 The points of the run are given in the following table. Flagged rows are
 lane block rows that leave with their fail flag. Miscorrected and missed
 rows are lane block rows in error that leave without it, counted as above.
-That run counted both kinds as missed. The study with the split count was
-run again at 13.10, 13.15 and 13.20 dB with the same seeds, by ``make
-ber-window BER_ARGS="--workers 2 --points 13.1 13.15 13.2"`` in 2,625 s. It
-gave the same counts at these points, the same 1e-4 points and a pass, and
-it counted the one unflagged row at 13.15 dB as miscorrected (section 7.6).
-The points 13.00, 13.05 and 13.30 dB were not run again.
+Every point was run with the split count, and each gave the same counts of
+bits, errors and flagged rows as the earlier run that counted both kinds
+as missed. The one unflagged row, at 13.15 dB in the floating-point model,
+is counted as miscorrected (section 7.6). No point of either variant has a
+missed row.
 
 ========  =======  ===========  ======  =========  ===========  =======  ============  ======
 Variant   Es/N0    Bits         Errors  BER        Rows with    Flagged  Miscorrected  Missed

@@ -216,20 +216,14 @@ the same reason there.
      - ``rx_clean`` runs four frames, so its check that a host beat position
        keeps its latency from frame to frame sees 631 of the 999 positions
        twice. ``rx_latency`` checks every position.
-   * - Fixed-point loss
-     - Measured in full on both schedules. On the window schedule the
-       fixed-point model reaches 1e-4 at 13.121 dB and the floating-point
-       model at 13.132 dB (``make ber-window``). The study with the split
-       count of unflagged rows passes, but it was run again at 13.10, 13.15
-       and 13.20 dB only.
    * - Braided rows in error without a flag
      - A wrong bit whose two components were both decoded into other
        codewords leaves without a flag (interface section 9.5).
        ``make ber-window`` found one such block row at 13.15 dB in the
        floating-point model (seed 2,315,000, lane pair 1, lane 1, block
        row 732) and counts such rows apart (``doc/decoder.rst`` section
-       7.6). The fixed-point model left none, and the case has not been run
-       on the RTL. In that case stage 4 of block row 770 corrected back bits
+       7.6). The fixed-point model, which the RTL matches, left none in
+       the full study, so the case cannot be replayed on the RTL. In that case stage 4 of block row 770 corrected back bits
        of the front component in the slot after its last decode, before
        row 732 left. A rule that flags the front rows of a component when a
        later decode changes one of its bits would have flagged the row, but
