@@ -473,5 +473,5 @@ covers it.
        unflagged row in error.
      - ``python3 dv/model/yf_ber_window.py --points 13.15 --seed 2315000``
        replays the trial in both variants (``doc/decoder.rst`` section 7.6).
-       ``make ber-window BER_ARGS="--workers 2 --points 13.1 13.15 13.2"``
-       passes with the row counted as miscorrected.
+       ``make ber-window BER_ARGS="--workers 2"`` passes over all 12
+       points with the row counted as miscorrected and no missed row.
