@@ -455,11 +455,14 @@ module tb_top;
   endfunction
 
   // Event counter from the underrun net between the ingress and the registers,
-  // used only to place writes on event cycles.
+  // used only to place writes on event cycles. A netlist need not keep that
+  // net, so gate-level builds leave out the checks that read it.
   longint events_total;
-  logic   event_now;
+`ifndef GATE_LEVEL
+  logic event_now;
   assign event_now = u_dut.tx_underrun;
   always @(posedge clk) if (rst_n && event_now === 1'b1) events_total <= events_total + 1;
+`endif
 
   task automatic test_regs();
     logic        [          31:0] data;
@@ -552,6 +555,7 @@ module tb_top;
     check(irq === 1'b0, "o_irq high with INT_ENABLE clear");
     reg_expect("INT_STATUS after underruns", REG_INT_STATUS, INT_UNDERRUN);
 
+`ifndef GATE_LEVEL
     // W1C against events in the same cycle
     set_seen   = 0;
     clear_seen = 0;
@@ -570,6 +574,7 @@ module tb_top;
     $display("W1C with an event in the access phase %0d times, without %0d times", set_seen,
              clear_seen);
     check(set_seen > 0 && clear_seen > 0, "W1C never met both an event and a quiet cycle");
+`endif
 
     // snapshot holds while the counter runs
     read_underruns(1'b0, previous);
@@ -578,6 +583,7 @@ module tb_top;
     u_apb.read(ADDR_UNDERRUNS_LO, data);
     check(data == previous[31:0], "CNT_TX_UNDERRUNS_LO changed without a snapshot");
 
+`ifndef GATE_LEVEL
     // snapshot and clear against the event count
     u_apb.write(REG_CNT_CTRL, CNT_CLEAR);
     base = events_total;
@@ -588,6 +594,7 @@ module tb_top;
     check_equal("CNT_TX_UNDERRUNS_LO after clear and snapshot", data, value[31:0]);
     u_apb.read(ADDR_UNDERRUNS_HI, data);
     check_equal("CNT_TX_UNDERRUNS_HI after clear and snapshot", data, 0);
+`endif
     reg_expect("CNT_CTRL reads zero", REG_CNT_CTRL, 0);
 
     // o_irq follows INT_STATUS and INT_ENABLE once the causes stop
@@ -864,10 +871,13 @@ module tb_top;
   // counters in the cycle of the snapshot.
   //
   // Row counts that reach the registers in the 128 cycles after a flush are
-  // counted only to show that the stimulus reaches that case.
+  // counted only to show that the stimulus reaches that case. They come from
+  // nets inside the top, so a gate-level build writes no count and the check
+  // of the results fails there.
   int unsigned rows_after_flush;
   int unsigned flush_recent;
 
+`ifndef GATE_LEVEL
   always @(posedge clk) begin
     if (!rst_n) begin
       rows_after_flush <= 0;
@@ -877,6 +887,7 @@ module tb_top;
       flush_recent <= u_dut.rx_flush ? 128 : flush_recent > 0 ? flush_recent - 1 : 0;
     end
   end
+`endif
 
   task automatic take_in_setup_phase();
     int unsigned ready_percent;
@@ -938,7 +949,9 @@ module tb_top;
     log_counters("idle", CNT_SNAPSHOT);
     clear_causes();
     log_causes("end_cleared");
+`ifndef GATE_LEVEL
     $fdisplay(results, "rows_after_flush %0d", rows_after_flush);
+`endif
 
     rx_stop(0);
     wait_rx_idle(100);
@@ -1638,7 +1651,27 @@ module tb_top;
   // ===========================================================================
   // Handshake trace for debugging
   // ===========================================================================
-  int trace;
+  int   trace;
+  logic trace_underrun;
+  logic trace_info_valid;
+  logic trace_info_ready;
+  logic trace_coded_valid;
+  logic trace_coded_ready;
+
+  // Nets inside the top trace as x in gate-level builds
+`ifndef GATE_LEVEL
+  assign trace_underrun    = u_dut.tx_underrun;
+  assign trace_info_valid  = u_dut.info_valid;
+  assign trace_info_ready  = u_dut.info_ready;
+  assign trace_coded_valid = u_dut.coded_valid;
+  assign trace_coded_ready = u_dut.coded_ready;
+`else
+  assign trace_underrun    = 1'bx;
+  assign trace_info_valid  = 1'bx;
+  assign trace_info_ready  = 1'bx;
+  assign trace_coded_valid = 1'bx;
+  assign trace_coded_ready = 1'bx;
+`endif
 
   initial begin
     string path;
@@ -1651,8 +1684,8 @@ module tb_top;
       $fdisplay(
           trace,
           "%0d rst %b host %b%b underrun %b info %b%b coded %b%b line %b apb %b%b%b%b %h %h %h %b irq %b",
-          cycle, rst_n, tx_tvalid, tx_tready, u_dut.tx_underrun, u_dut.info_valid, u_dut.info_ready,
-          u_dut.coded_valid, u_dut.coded_ready, line_tx_valid, apb_psel, apb_penable, apb_pwrite,
+          cycle, rst_n, tx_tvalid, tx_tready, trace_underrun, trace_info_valid, trace_info_ready,
+          trace_coded_valid, trace_coded_ready, line_tx_valid, apb_psel, apb_penable, apb_pwrite,
           apb_pready, apb_paddr, apb_pwdata, apb_prdata, apb_pslverr, irq);
     end
   end
