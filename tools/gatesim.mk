@@ -30,7 +30,8 @@ GATESIM_MEMORY   ?= 9663676416
 # with a decimal value. The run declares each in a copy of the netlist, with
 # an elaboration error where the parent sets another value than the one that
 # the netlist was built with.
-GATESIM_PARAMETERS ?= yf_rxfrm:STAIRCASE=1 yf_bch_hd_word:M=8 yf_bch_hd_word:POLY=285
+GATESIM_PARAMETERS ?= yf_rxfrm:STAIRCASE=1 yf_bch_hd_word:M=8 yf_bch_hd_word:POLY=285 \
+                      yf_bch_hd_stc:M=10 yf_bch_hd_stc:POLY=1033 yf_bch_hd_stc:N=1022
 
 # A mixed run keeps the top in RTL and takes the netlists of units of make
 # synth-units (GATESIM_UNITS) in place of their lists. Netlists of decoder
