@@ -308,13 +308,19 @@ the same reason there.
        when it passed 4 GB, and was stopped both times. ``yf_rxfrm``, the
        lane and the top have not been proved.
    * - Gate-level runs
-     - Only the synthesized ``yf_rxfrm`` and ``yf_stc_enc`` have run at
-       gate level (``make gatesim-unit``, passed from unknown values, with
-       every control output of the framer known in every cycle after
-       reset). The top was not synthesized, so the whole netlist has not
-       run, and the check after reset has not run on it. ``tb_top`` reads
-       seven internal nets of ``yf_top``, and the soft engine and BCH
-       testbenches read ``u_dut.LATENCY``, which a netlist need not keep.
+     - The whole netlist has not run. The largest run that passed took the
+       top netlist and its 16 ``yf_bch_hd_word`` as gates, with the 24
+       ``yf_siso``, both braided lanes and the staircase window and inner
+       decoder in RTL, and passed ``rx_clean_loopback`` from unknown values
+       in 1,147 s at 4.3 GB, with every control output of the top known
+       after reset (``make gatesim``, ``syn/README.rst`` section 6.4). The
+       same run with the lanes as gates (3.8 million cells) was killed when
+       the shared machine ran out of memory, and the engines would add 6.3
+       million cells more. A gate-level build of ``tb_top`` leaves out two
+       underrun checks of ``regs`` and the row count that ``rx_counters``
+       needs, which then fails (``dv/tests/README.rst`` section 9). The soft
+       engine and BCH testbenches read ``u_dut.LATENCY``, which a netlist
+       need not keep.
    * - Stall proofs
      - The t=2 stall proof runs on GF(2^3), and the t=3 stall proof covers
        ``yf_bch_hd_t3`` only. The delay line and syndrome registers of
