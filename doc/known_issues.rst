@@ -309,15 +309,16 @@ the same reason there.
        lane and the top have not been proved.
    * - Gate-level runs
      - The whole netlist has not run. The largest run that passed took the
-       top netlist and its 16 ``yf_bch_hd_word`` as gates, with the 24
-       ``yf_siso``, both braided lanes and the staircase window and inner
-       decoder in RTL, and passed ``rx_clean_loopback`` from unknown values
-       in 1,147 s at 4.3 GB, with every control output of the top known
-       after reset (``make gatesim``, ``syn/README.rst`` section 6.4). The
-       same run with the lanes as gates (3.8 million cells) was killed when
-       the shared machine ran out of memory, and the engines would add 6.3
-       million cells more. A gate-level build of ``tb_top`` leaves out two
-       underrun checks of ``regs`` and the row count that ``rx_counters``
+       top netlist, its 16 ``yf_bch_hd_word``, ``yf_ham_sd`` and the 16
+       ``yf_bch_hd_stc`` as gates (2.15 million cells), with the 24
+       ``yf_siso``, both braided lanes and the rest of the staircase window
+       in RTL. It passed ``rx_clean_loopback`` from unknown values in 370 s
+       at 5.1 GB, with every control output of the top known after reset
+       (``make gatesim``, ``syn/README.rst`` section 6.4). The top run
+       with the lanes as gates (3.8 million cells) was killed twice when the
+       shared machine ran out of memory, and the whole netlist comes to
+       about 11.7 million cells. A gate-level build of ``tb_top`` leaves out
+       two underrun checks of ``regs`` and the row count that ``rx_counters``
        needs, which then fails (``dv/tests/README.rst`` section 9). The soft
        engine and BCH testbenches read ``u_dut.LATENCY``, which a netlist
        need not keep.
