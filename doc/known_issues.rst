@@ -241,7 +241,13 @@ the same reason there.
      - Twenty-two units of ``make pnr`` have been laid out (``syn/README.rst``
        section 9). The last run of every one of them meets every
        sign-off condition, ``yf_rxfrm_pilot`` included since its ``o_los``
-       leaves a register (+95.0 ps at WC). The units of section
+       leaves a register (+95.0 ps at WC). ``yf_brd_win_stage4`` is not
+       among them. Its layout misses setup at WC by 89.4 ps on a path of 14
+       cells from the input ``i_trip[3]`` to the output ``o_engine_word[903]``
+       with no register, where a unit alone keeps 0.2 of the period (348
+       ps). The batch bits of ``i_trip`` select the engine words of its hard
+       stage through logic alone (``make pnr-yf_brd_win_stage4
+       CORE_UTILIZATION=16``). The units of section
        9.7 were not laid out, and the logic around the units (framer
        shell, lane shell, windows, decoders, top) is laid out by no run.
        ``make pnr`` as one target has not been run.
