@@ -247,7 +247,12 @@ the same reason there.
        with no register, where a unit alone keeps 0.2 of the period (348
        ps). The batch bits of ``i_trip`` select the engine words of its hard
        stage through logic alone (``make pnr-yf_brd_win_stage4
-       CORE_UTILIZATION=16``). The units of section
+       CORE_UTILIZATION=16``). Laid out alone, the soft stage of stage 3
+       needs a die of 684 um for its 81,949 pins, and its run stopped for
+       lack of memory in the clock tree stage, with a tree of 825 ps and
+       setup missed by 1,257.2 ps at an engine output. A layout of the soft
+       stages alone therefore does not measure them as they sit in the
+       lane. The units of section
        9.7 were not laid out, and the logic around the units (framer
        shell, lane shell, windows, decoders, top) is laid out by no run.
        ``make pnr`` as one target has not been run.
