@@ -31,6 +31,7 @@ module yf_cover_top
     input logic                                i_tvalid,
     input logic                                i_tready,
     input inject_config_t                      i_inject,
+    input logic                                i_line_valid,
     input logic                                i_psel,
     input logic                                i_penable,
     input logic                                i_pwrite,
@@ -41,7 +42,7 @@ module yf_cover_top
 
   localparam int unsigned FIFO_BEATS = 64;
   localparam int unsigned DECADES    = 7;  // rates 1e-2 to 1e-8
-  localparam int unsigned STC_SLOTS  = 8;
+  localparam int unsigned STC_SLOTS  = 6;
 
   // ===========================================================================
   // Counts
@@ -55,16 +56,20 @@ module yf_cover_top
   int unsigned alarm_hits [2][2];  // SD or SF, raised or cleared
   int unsigned cause_hits [INT_CAUSES][2];  // cause, set or cleared
   int unsigned rate_hits  [DECADES];
+  int unsigned stc_slot_other;
+  logic [7:0]  stc_slots_locked = '0;
 
-  mode_e       mode_r;
-  logic        run_r;
-  logic        locked_r;
-  logic        flush_r;
-  logic        inject_r;
-  bit          had_lock;
-  int          fifo_level;
-  bit          alarm_seen [2];
-  bit          cause_seen [INT_CAUSES];
+  mode_e          mode_r;
+  mode_e          lock_mode;
+  logic           run_r;
+  logic           locked_r;
+  logic           flush_r;
+  logic           injecting_r;
+  inject_config_t inject_taken;
+  bit             had_lock;
+  int             fifo_level;
+  bit             alarm_seen [2];
+  bit             cause_seen [INT_CAUSES];
 
   // ===========================================================================
   // Covergroups
@@ -115,20 +120,23 @@ module yf_cover_top
   // Injector rate
   // ===========================================================================
   // Decade of the error rate 1/M on the FEC data, with M = B + (2^W - 1)/2
-  // after the clamps of the injector (decade 0 is 1e-2, which holds every
-  // rate from 1/32 down).
+  // after the clamps of the injector. The bin of 1e-d holds the rates from
+  // 1e-d up to 1e-(d-1), so the settings of interface section 7.7, which
+  // lie just above a power of ten, fall in the bin that they are named by.
+  // The bin of 1e-2 holds every rate from 1/32 down to 1e-2, and that of
+  // 1e-8 the lowest settings, down to 1/20971518.5.
   function automatic int unsigned rate_decade(input inject_config_t inject);
     longint unsigned base;
     longint unsigned spread;
-    longint unsigned mean;
+    longint unsigned twice_mean;
     longint unsigned bound;
     int unsigned     decade;
-    base   = inject.base < INJECT_BASE_MIN ? INJECT_BASE_MIN : inject.base;
-    spread = inject.spread > INJECT_SPREAD_MAX ? INJECT_SPREAD_MAX : inject.spread;
-    mean   = base + ((64'd1 << spread) - 1) / 2;
-    decade = 0;
-    bound  = 1000;
-    while (mean >= bound && decade < DECADES - 1) begin
+    base       = inject.base < INJECT_BASE_MIN ? INJECT_BASE_MIN : inject.base;
+    spread     = inject.spread > INJECT_SPREAD_MAX ? INJECT_SPREAD_MAX : inject.spread;
+    twice_mean = 2 * base + (64'd1 << spread) - 1;
+    decade     = 0;
+    bound      = 200;
+    while (twice_mean > bound && decade < DECADES - 1) begin
       decade++;
       bound *= 10;
     end
@@ -145,18 +153,18 @@ module yf_cover_top
   // ===========================================================================
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r      <= 1'b0;
-      locked_r   <= 1'b0;
-      flush_r    <= 1'b0;
-      inject_r   <= 1'b0;
-      had_lock   <= 1'b0;
-      fifo_level <= 0;
+      run_r       <= 1'b0;
+      locked_r    <= 1'b0;
+      flush_r     <= 1'b0;
+      injecting_r <= 1'b0;
+      had_lock    <= 1'b0;
+      fifo_level  <= 0;
     end else begin
-      run_r    <= i_rx_run;
-      mode_r   <= i_mode;
-      locked_r <= i_locked;
-      flush_r  <= i_flush;
-      inject_r <= i_inject.enable;
+      run_r       <= i_rx_run;
+      mode_r      <= i_mode;
+      locked_r    <= i_locked;
+      flush_r     <= i_flush;
+      injecting_r <= i_inject.enable && i_line_valid;
 
       // mode change
       if (run_r && i_rx_run && i_mode != mode_r) begin
@@ -164,11 +172,18 @@ module yf_cover_top
         mode_cover.sample(i_mode == MODE_BRAIDED, locked_r);
       end
 
-      // flush of a lock, at its first cycle
-      if (i_lock_event) had_lock <= 1'b1;
+      // Flush of a lock, at its first cycle, by the mode of the lock. A mode
+      // change reaches the decoder two cycles after CTRL.MODE, so the mode
+      // at the flush is already the new one.
+      if (i_lock_event) begin
+        had_lock  <= 1'b1;
+        lock_mode <= i_mode;
+      end
       if (i_flush && !flush_r && had_lock) begin
         had_lock <= 1'b0;
-        if (mode_r == MODE_STAIRCASE) begin
+        if (lock_mode == MODE_STAIRCASE && i_stc_slot >= STC_SLOTS) begin
+          stc_slot_other++;
+        end else if (lock_mode == MODE_STAIRCASE) begin
           stc_flush[i_stc_slot]++;
           flush_cover.sample(1'b1, i_stc_slot);
         end else if (one_hot_index(i_brd_phase) < WIN_SLOT_BEATS) begin
@@ -176,6 +191,9 @@ module yf_cover_top
           flush_cover.sample(1'b0, one_hot_index(i_brd_phase));
         end
       end
+
+      // egress slots of staircase locks
+      if (i_locked && lock_mode == MODE_STAIRCASE) stc_slots_locked[i_stc_slot] <= 1'b1;
 
       // output FIFO level, entries less drops less transfers
       if (!i_rx_run) begin
@@ -192,10 +210,13 @@ module yf_cover_top
         fifo_cover.sample(fifo_level >= FIFO_BEATS, i_fifo_drop, i_tvalid && i_tready);
       end
 
-      // injector enabled
-      if (i_inject.enable && !inject_r) begin
-        rate_hits[rate_decade(i_inject)]++;
-        rate_cover.sample(rate_decade(i_inject));
+      // Injector start, sampled with the settings of its last restart. The
+      // injector restarts while ENABLE is 0 or the transmit direction is
+      // stopped, and the line valid stands in for the run.
+      if (!(i_inject.enable && i_line_valid)) inject_taken <= i_inject;
+      if (i_inject.enable && i_line_valid && !injecting_r) begin
+        rate_hits[rate_decade(inject_taken)]++;
+        rate_cover.sample(rate_decade(inject_taken));
       end
 
       // alarms and causes as software reads them
@@ -238,6 +259,8 @@ module yf_cover_top
     for (int slot = 0; slot < STC_SLOTS; slot++) begin
       $display("COVER flush staircase_slot_%0d %0d", slot, stc_flush[slot]);
     end
+    $display("cover: staircase egress slots seen while locked 0x%02h, flushes in slots above %0d: %0d",
+             stc_slots_locked, STC_SLOTS - 1, stc_slot_other);
     $display("COVER output_fifo full %0d", fifo_full);
     $display("COVER output_fifo drop %0d", fifo_drop);
     $display("COVER output_fifo drop_with_take %0d", fifo_drop_take);
@@ -362,38 +385,68 @@ endmodule
 // =============================================================================
 // Hard decoder outcomes
 // =============================================================================
-// The ports show a refused decode, not how many errors the word held, so the
-// bin counts every refusal.
+// With SPLIT_REFUSED a refused word is counted by the parity of its input.
+// The double-error-correcting BCH codes of length 2^m - 1 have a covering
+// radius of 3, so an extended word of odd weight lies 1 or 3 bits from the
+// code, and a refused one exactly t+1 = 3. A refused word of even weight
+// lies 4 bits from it. The t=3 staircase code has no such rule, so its
+// refusals are counted together.
 module yf_cover_hard #(
-    parameter string NAME = "bch_hd"
+    parameter string       NAME          = "bch_hd",
+    parameter int unsigned N             = 256,
+    parameter int unsigned T             = 2,
+    parameter bit          SPLIT_REFUSED = 1'b1
 ) (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic       i_valid,
-    input logic       i_fail,
-    input logic [1:0] i_count
+    input logic         i_clk,
+    input logic         i_rst_n,
+    input logic         i_valid,
+    input logic         i_fail,
+    input logic [  1:0] i_count,
+    input logic [N-1:0] i_word,
+    input logic [N-1:0] i_correct_mask
 );
 
-  int unsigned outcome_hits[5];  // corrected 0 to 3, refused
+  localparam int unsigned REFUSED = T + 1;
+  localparam int unsigned BEYOND  = T + 2;
+
+  int unsigned outcome_hits[T+3];  // corrected 0 to T, refused at t+1, refused beyond
 
   covergroup hard_cg with function sample (int unsigned outcome);
-    outcome_bin: coverpoint outcome {bins corrected[] = {[0 : 3]}; bins refused = {4};}
+    outcome_bin: coverpoint outcome {
+      bins corrected[] = {[0 : T]}; bins refused = {REFUSED}; bins beyond = {BEYOND};
+    }
   endgroup
 
   hard_cg hard_cover = new();
 
+  function automatic int unsigned outcome(input logic fail, input logic [1:0] count,
+                                          input logic [N-1:0] received);
+    if (!fail) return int'(count);
+    if (SPLIT_REFUSED && !(^received)) return BEYOND;
+    return REFUSED;
+  endfunction
+
+  // input word from the output and the corrections
   always @(posedge i_clk) begin
     if (i_rst_n && i_valid) begin
-      outcome_hits[i_fail ? 4 : i_count]++;
-      hard_cover.sample(i_fail ? 4 : i_count);
+      if (!i_fail && int'(i_count) > T) begin
+        $error("%s: %0d corrections reported, t is %0d", NAME, i_count, T);
+      end
+      outcome_hits[outcome(i_fail, i_count, i_word ^ i_correct_mask)]++;
+      hard_cover.sample(outcome(i_fail, i_count, i_word ^ i_correct_mask));
     end
   end
 
   final begin
-    for (int count = 0; count < 4; count++) begin
+    for (int count = 0; count <= T; count++) begin
       $display("COVER %s corrected_%0d %0d", NAME, count, outcome_hits[count]);
     end
-    $display("COVER %s refused %0d", NAME, outcome_hits[4]);
+    if (SPLIT_REFUSED) begin
+      $display("COVER %s refused_t_plus_1 %0d", NAME, outcome_hits[REFUSED]);
+      $display("COVER %s refused_beyond %0d", NAME, outcome_hits[BEYOND]);
+    end else begin
+      $display("COVER %s refused %0d", NAME, outcome_hits[REFUSED]);
+    end
   end
 
 endmodule
@@ -416,6 +469,7 @@ bind yf_top yf_cover_top u_cover (
     .i_tvalid    (o_rx_tvalid),
     .i_tready    (i_rx_tready),
     .i_inject    (inject_config),
+    .i_line_valid(o_line_tx_valid),
     .i_psel      (i_apb_psel),
     .i_penable   (i_apb_penable),
     .i_pwrite    (i_apb_pwrite),
@@ -444,21 +498,31 @@ bind yf_ham_sd_word yf_cover_ham u_cover (
 );
 
 bind yf_bch_hd_word yf_cover_hard #(
-    .NAME("bch_hd")
+    .NAME         ("bch_hd"),
+    .N            (N),
+    .T            (2),
+    .SPLIT_REFUSED(1'b1)
 ) u_cover (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(o_valid),
-    .i_fail (o_fail),
-    .i_count(o_count)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_valid       (o_valid),
+    .i_fail        (o_fail),
+    .i_count       (o_count),
+    .i_word        (o_word),
+    .i_correct_mask(o_correct_mask)
 );
 
 bind yf_bch_hd_stc yf_cover_hard #(
-    .NAME("bch_hd_stc")
+    .NAME         ("bch_hd_stc"),
+    .N            (N),
+    .T            (3),
+    .SPLIT_REFUSED(1'b0)
 ) u_cover (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(o_valid),
-    .i_fail (o_fail),
-    .i_count(o_count)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_valid       (o_valid),
+    .i_fail        (o_fail),
+    .i_count       (o_count),
+    .i_word        (o_word),
+    .i_correct_mask(o_correct_mask)
 );
