@@ -728,6 +728,45 @@ module tb_top;
           "the line ended before a planned snapshot, soft reset or mode change");
   endtask
 
+  // ===========================================================================
+  // Line bursts across code boundaries
+  // ===========================================================================
+  // The pre-command lists every burst it plants in line_bursts.txt with its
+  // first and last line beat, and the post-command checks that it falls in a
+  // lock. A burst counts once the line has driven all of it.
+  string       burst_kinds      [$];
+  int unsigned burst_last_beats [$];
+  int unsigned bursts_block_row;
+  int unsigned bursts_stc_block;
+
+  task automatic read_bursts();
+    int          file;
+    string       kind;
+    int unsigned first;
+    int unsigned last;
+    file = $fopen("line_bursts.txt", "r");
+    if (file == 0) return;
+    while ($fscanf(file, "%s %d %d", kind, first, last) == 3) begin
+      burst_kinds.push_back(kind);
+      burst_last_beats.push_back(last);
+    end
+    $fclose(file);
+  endtask
+
+  task automatic count_bursts();
+    foreach (burst_kinds[i]) begin
+      if (u_line_rx.beats_driven <= burst_last_beats[i]) continue;
+      if (burst_kinds[i] == "braided_block_row") bursts_block_row++;
+      else if (burst_kinds[i] == "staircase_block") bursts_stc_block++;
+      else check(1'b0, $sformatf("unknown burst kind '%s' in line_bursts.txt", burst_kinds[i]));
+    end
+  endtask
+
+  final begin
+    $display("COVER burst braided_block_row %0d", bursts_block_row);
+    $display("COVER burst staircase_block %0d", bursts_stc_block);
+  end
+
   task automatic wait_rx_idle(input int cycles);
     int quiet = 0;
     while (quiet < cycles) begin
@@ -760,6 +799,7 @@ module tb_top;
       rx_stop(0);
     end else begin
       u_line_rx.open_files();
+      read_bursts();
       rx_set_mode();
       rx_start(CTRL_RX_RUN);
       u_line_rx.enable = 1'b1;
@@ -803,6 +843,7 @@ module tb_top;
       end
 
       rx_drive_line();
+      count_bursts();
       wait_rx_idle(1000);
       if ($test$plusargs("RX_COUNTERS")) begin
         log_counters("end", CNT_CLEAR);
@@ -1527,12 +1568,71 @@ module tb_top;
   // ===========================================================================
   // inject_stc: error injector on a staircase line against the model
   // ===========================================================================
+  // Rates from 1e-5 down to the lowest setting follow, each taken at an
+  // enable. Their first inversion lies further out than the 40 beats run.
+  localparam logic [31:0] INJECT_RATE_1E5 = (32'd16 << 24) | 32'd67232;
+  localparam logic [31:0] INJECT_RATE_1E6 = (32'd19 << 24) | 32'd737856;
+  localparam logic [31:0] INJECT_RATE_1E7 = (32'd23 << 24) | 32'd5805696;
+  localparam logic [31:0] INJECT_RATE_LOWEST = (32'd23 << 24) | 32'hFF_FFFF;
+
   task automatic test_inject_stc();
+    logic [31:0] low_rates[4];
+
     u_host.enable = 1'b1;
     inject_settings(INJECT_RATE_1E3, 32'h57C0_0003);
     inject_enable(1'b1);
     tx_start(CTRL_STC_RUN);
     wait_line_beats(2 * STC_FRAME_BEATS + 8);
+
+    // lower decades
+    low_rates = '{INJECT_RATE_1E5, INJECT_RATE_1E6, INJECT_RATE_1E7, INJECT_RATE_LOWEST};
+    foreach (low_rates[i]) begin
+      inject_enable(1'b0);
+      inject_settings(low_rates[i], 32'h57C0_0010 + 32'(i));
+      inject_enable(1'b1);
+      wait_cycles(40);
+    end
+  endtask
+
+  // ===========================================================================
+  // stc_inject_loopback: staircase loopback with errors injected at 1e-3
+  // ===========================================================================
+  // The receive direction runs in braided mode before the transmitter starts,
+  // and the write that starts the staircase transmitter changes its mode
+  // while it is unlocked. No line beat arrives before that write, so the
+  // model starts the receive direction there. The transmitter then stops, and
+  // the LOS timeout ends the lock before the counters are read.
+  task automatic test_stc_inject_loopback();
+    int unsigned line_beats;
+    int unsigned snapshot_beat;
+
+    rx_test = 1'b1;
+    runs = $fopen("rx_runs.txt", "w");
+    line_beats = 2 * STC_FRAME_BEATS + 1200;
+    snapshot_beat = STC_FRAME_BEATS + 2600;
+    void'($value$plusargs("RX_CYCLES=%d", line_beats));
+    inject_settings(INJECT_RATE_1E3, 32'h57C0_1003);
+    inject_enable(1'b1);
+    u_apb.write(REG_CTRL, CTRL_RX_RUN | (32'h1 << CTRL_LOOPBACK));
+    u_host.enable = 1'b1;
+    tx_start(CTRL_LOOP | CTRL_MODE_ONE);
+    rx_log("start", u_apb.access_cycle + 1);
+
+    wait_line_beats(snapshot_beat);
+    log_counters("line", CNT_CLEAR);
+    wait_line_beats(line_beats);
+
+    // transmitter stopped, lock ended by the LOS timeout
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, CTRL_RX_RUN | (32'h1 << CTRL_LOOPBACK) | CTRL_MODE_ONE);
+    wait_rx_idle(600);
+    log_counters("end", CNT_CLEAR);
+    log_counters("idle", CNT_SNAPSHOT);
+    rx_stop(0);
+    wait_rx_idle(100);
+    $display("host RX: %0d beats, %0d flagged", u_host_rx.received, u_host_rx.flagged);
+    check(u_host_rx.received > 0, "no host RX beat received");
+    $fclose(runs);
   endtask
 
   // ===========================================================================
@@ -1697,6 +1797,7 @@ module tb_top;
       "reset_domains": test_reset_domains();
       "inject": test_inject();
       "inject_stc": test_inject_stc();
+      "stc_inject_loopback": test_stc_inject_loopback();
       "alarm_sd": test_alarm_sd();
       "alarm_sf": test_alarm_sf();
       "stc_frames", "stc_random_init": test_stc_frames();

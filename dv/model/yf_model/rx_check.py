@@ -50,6 +50,9 @@ def generate(options):
         llr[first:] = noisy[first:]
     for frame in options.faw_miss:
         llr[frame * rx.FRAME_POSITIONS + tx.DATA_POSITIONS[:tx.FAW_W]] = 0
+    spans = [add_burst(llr, flat, frame, row, length, rng)
+             for frame, row, length in options.burst]
+    write_bursts("braided_block_row", [span - start for span in spans])
     llr = llr[start:]
     count = len(llr) // rx.BEAT_W
     if options.beats:
@@ -61,6 +64,45 @@ def generate(options):
     print("%d frames, %d line beats from line bit %d, Es/N0 %s" % (
         options.frames, count, start, options.esn0))
     return 0
+
+
+def add_burst(llr, bits, frame, row, length, rng):
+    """Wrong-sign LLRs of random size on `length` FEC data bits around the
+    boundary between frame rows `row - 1` and `row`, which lies at FEC data
+    bit 4096 * row in both lanes (interface section 4.3)."""
+    centre = tx.PAD_END + 4096 * row
+    data = np.arange(centre - length // 2, centre + length - length // 2)
+    span = frame * rx.FRAME_POSITIONS + (data // tx.DATA_PER_BEAT) * rx.BEAT_W + \
+        tx.DATA_POSITIONS[data % tx.DATA_PER_BEAT]
+    size = rng.integers(1, 16, size=len(span)).astype(np.int8)
+    llr[span] = np.where(bits[span] == 1, size, -size)
+    print("frame %d: burst of %d wrong FEC data LLRs across the start of frame row %d" % (
+        frame, length, row))
+    return span
+
+
+def write_bursts(kind, spans):
+    """First and last line beat of each burst in the file, for the cover point
+    of the testbench and the lock check."""
+    with open("line_bursts.txt", "w") as handle:
+        for span in spans:
+            handle.write("%s %d %d\n" % (kind, span.min() // rx.BEAT_W, span.max() // rx.BEAT_W))
+
+
+def check_bursts(report, model, stimulus_cycles, path="line_bursts.txt"):
+    """Every planted burst lies inside one lock of the model."""
+    if not os.path.exists(path):
+        return
+    with open(path) as handle:
+        bursts = [line.split() for line in handle if line.strip()]
+    for kind, first, last in bursts:
+        first, last = int(first), int(last)
+        inside = last < len(stimulus_cycles) and any(
+            lock["cycle"] < stimulus_cycles[first] and
+            stimulus_cycles[last] < lock.get("end_cycle", 1 << 62) for lock in model.locks)
+        report.check(inside, "%s burst on line beats %d to %d is not inside a lock" % (
+            kind, first, last))
+        print("%s burst on line beats %d to %d inside a lock: %s" % (kind, first, last, inside))
 
 
 # =============================================================================
@@ -458,6 +500,8 @@ def check(options):
         len(pairs), unflagged_wrong))
 
     measure_latency(report, options, model, stimulus, stimulus_cycles, pairs, out_cycle)
+    if options.mode != "loopback":
+        check_bursts(report, model, stimulus_cycles)
     if options.alarms:
         rx_counters.check_alarms(report, model, expected, out_cycle, out_user, out_data,
                                  options.alarms.split(","))
@@ -571,6 +615,9 @@ def main():
     gen.add_argument("--metric", default="exact", choices=["exact", "maxlog"])
     gen.add_argument("--faw-miss", type=int, nargs="*", default=[],
                      help="TX frames whose FAW LLRs are zero, so the framer misses them")
+    gen.add_argument("--burst", nargs="*", default=[], metavar="FRAME:ROW:LENGTH",
+                     type=lambda text: tuple(int(word) for word in text.split(":")),
+                     help="wrong LLRs across the start of a frame row")
     chk = sub.add_parser("check")
     chk.add_argument("--mode", required=True, choices=[
         "clean", "loopback", "awgn", "throughput", "latency", "recovery", "backpressure", "reset",

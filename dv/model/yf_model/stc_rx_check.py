@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from yf_model import rx, rx_counters, rx_mode, stc, stc_dec, stc_dec_galois, stc_rx, tx  # noqa: E402
 from yf_model import rx_check as base  # noqa: E402
+from yf_model.hexio import read_host_file, read_line_file  # noqa: E402
 
 # cycles over which the egress queue of host beats can build up
 QUEUE_CYCLES = 320
@@ -22,7 +23,7 @@ QUEUE_CYCLES = 320
 LOCK_MARGIN = 40
 
 MODES = ("clean", "awgn", "patterns", "full_rate", "backpressure", "reset", "recovery",
-         "mode_change")
+         "mode_change", "loopback")
 
 
 def pairs_of(text, kinds):
@@ -78,8 +79,10 @@ def generate(options):
     for frame, esn0_db in options.noise:
         stc_rx.add_noise(llr, flat, frame, esn0_db, rng, options.metric)
         notes.append("frame %d: AWGN at Es/N0 %.2f dB" % (frame, esn0_db))
+    spans = []
     for frame, block, length in options.burst:
         span = stc_rx.add_burst(llr, flat, frame, block, length, rng)
+        spans.append(span)
         notes.append("frame %d: burst of %d wrong FEC data LLRs across the start of block %d, "
                      "line beats %d to %d of the frame" % (
                          frame, len(span), block, (span[0] % stc_rx.FRAME_POSITIONS) // rx.BEAT_W,
@@ -120,6 +123,8 @@ def generate(options):
         int(rng.integers(0, frame_beats - 100))
     start = first_beat * rx.BEAT_W + int(rng.integers(0, rx.BEAT_W))
     stream = stream[start:]
+    staircase_offset = dict(layout)["staircase"]
+    base.write_bursts("staircase_block", [staircase_offset + span - start for span in spans])
     count = len(stream) // rx.BEAT_W
     if options.beats:
         count = min(count, options.beats)
@@ -319,15 +324,32 @@ def predict_all(model, ends):
     return stc_rx.number_in_order(expected)
 
 
+def loopback_source():
+    """Transmitted line beats as certain LLRs, and the model line of the
+    accepted host beats as the source. The transmitted beats carry the
+    injected errors, which yf_tx_check.py compares with the injector model."""
+    _, host_cycles, host = read_host_file("host.hex")
+    _, line_cycles, line_bits, _ = read_line_file("line.hex")
+    frames = -(-len(line_bits) // stc.FRAME_BEATS)
+    padded = np.zeros((frames * stc.FRAME_HOST_BEATS, rx.BEAT_W), np.uint8)
+    count = min(len(host), len(padded))
+    padded[:count] = host[:count]
+    bits = stc.StcModel(frames).run(padded)
+    return dict(host=padded, bits=bits), line_cycles, rx.clean_llrs(line_bits)
+
+
 def check(options):
     report = base.Report()
-    with np.load("stc_source.npz") as stored:
-        source = {key: stored[key] for key in stored.files}
+    if options.mode == "loopback":
+        source, stimulus_cycles, beats = loopback_source()
+    else:
+        with np.load("stc_source.npz") as stored:
+            source = {key: stored[key] for key in stored.files}
+        stimulus_cycles, beats = base.read_line_log("line_rx.log")
     runs = base.read_runs("rx_runs.txt")
     changes = [cycle for kind, cycle in runs if kind == "mode"]
     runs = [(kind, cycle) for kind, cycle in runs if kind != "mode"]
     out_cycle, out_user, out_data = base.read_host_rx("host_rx.hex")
-    stimulus_cycles, beats = base.read_line_log("line_rx.log")
     print("%d host RX beats, %d flagged, %d line beats" % (len(out_cycle), int(out_user.sum()),
                                                           len(stimulus_cycles)))
     report.check(len(stimulus_cycles) > 0, "no line beat driven")
@@ -418,6 +440,8 @@ def check(options):
                         options.mode == "full_rate")
     if options.gap_latency:
         check_gap_latency(report, model, pairs, out_cycle)
+    if options.mode != "loopback":
+        base.check_bursts(report, model, stimulus_cycles)
     if options.los_end:
         check_los_end(report, model, stimulus_cycles, pairs, out_cycle)
 
