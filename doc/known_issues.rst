@@ -54,10 +54,14 @@ the same reason there.
        FIFO. The drop rule in staircase mode is checked at the top level by
        ``stc_rx_backpressure`` (532 drops, each followed by a flagged beat).
    * - Error injector in staircase mode
-     - ``inject_stc`` compares a staircase line with inversions at 1e-3
-       with the model bit for bit, but no test decodes an injected
-       staircase loopback, so the staircase receive counts under injection
-       are checked only on model-written lines.
+     - ``stc_inject_loopback`` loops a staircase line with inversions at
+       1e-3 back to the receiver. The transmitted line matches the injector
+       model (5,644 bits inverted), and the 1,448 host beats of its one lock
+       and three counter snapshots match the staircase receive model, with
+       the 239 beats of block 0 flagged and no unflagged beat in error
+       (``make coverage``). It runs 2.5 frames at one rate, and the
+       loopback LLRs are all of size 15, so the inner decoder sees hard
+       errors only.
    * - Injector gap distribution
      - The gaps between inversions of a lane are uniform over ``GAP_BASE``
        to ``GAP_BASE + 2^GAP_SPREAD - 1`` (interface section 7.7), not
@@ -171,18 +175,21 @@ the same reason there.
        weakness of the testbench or of the build.
    * - Coverage
      - ``make coverage`` is part of ``make check`` and fails below 90
-       percent of the lines or branches of ``yf_top``. Over its 27 runs it
-       reads 96.8 percent of lines and 97.5 percent of branches over 32 runs,
-       with ``yf_stc_enc`` at 79.6 percent of its lines, ``yf_txfrm`` at
-       84.0 and ``yf_stc_dec`` at 88.3 (``dv/tests/README.rst`` section
-       6.2). 9 of the 63 cover-point bins are not hit: the braided
-       correction of three errors, which the t=2 code cannot make, a flush
-       in beat 4 of a slot and in staircase egress slots 6 and 7, the
-       injector decades 1e-3 to 1e-5 and 1e-8, although ``inject`` writes
-       rates of 1e-3 and 1e-4, and a change to staircase mode while
-       unlocked (section 6.3). The bursts across a block row or a staircase block
-       boundary have no bin, and the refused bin of a hard decoder counts
-       every refusal, not only t+1 patterns.
+       percent of the lines or branches of ``yf_top``. Over its 33 runs on
+       ``b254ea3`` it reads 96.8 percent of lines and 97.5 percent of
+       branches, with ``yf_stc_enc`` at 79.6 percent of its lines,
+       ``yf_txfrm`` at 84.0 and ``yf_stc_dec`` at 88.3, and all 63
+       cover-point bins are hit (``make coverage``, ``dv/tests/README.rst``
+       sections 6.2 and 6.3). Two bins were removed, the braided correction
+       of three errors, which the t=2 code cannot make, and the staircase
+       egress slots 6 and 7, which the runs never show. That the egress slot
+       counts blocks modulo 6 is inferred from the runs, not read from the
+       RTL. ``bch_hd_stc.refused`` still counts every refusal, because no
+       rule gives the distance of a refused t=3 word, and its t+1 patterns
+       are the planted ones of ``stc_rx_errors``. The burst bins count the
+       bursts of the line stimulus, one braided and two staircase, not what
+       the design does with them. The flush covergroup keeps a cross bin of
+       a braided flush in slot 5, which no run can hit.
    * - Engine enable fanout
      - The soft engines, the six stages of ``yf_ham_sd`` and the word delay
        of the t=3 decoders run on clocks gated by their load enables
