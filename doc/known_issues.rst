@@ -182,9 +182,8 @@ the same reason there.
        cover-point bins are hit (``make coverage``, ``dv/tests/README.rst``
        sections 6.2 and 6.3). Two bins were removed, the braided correction
        of three errors, which the t=2 code cannot make, and the staircase
-       egress slots 6 and 7, which the runs never show. That the egress slot
-       counts blocks modulo 6 is inferred from the runs, not read from the
-       RTL. ``bch_hd_stc.refused`` still counts every refusal, because no
+       egress slots 6 and 7, which its slot counter of six values never
+       takes. ``bch_hd_stc.refused`` still counts every refusal, because no
        rule gives the distance of a refused t=3 word, and its t+1 patterns
        are the planted ones of ``stc_rx_errors``. The burst bins count the
        bursts of the line stimulus, one braided and two staircase, not what
