@@ -129,17 +129,19 @@ SYNTH_BOX_LIBS = $(foreach box,$(SYNTH_BOXES),$(SYNTH_BUILD)/$(box)/$(box)_$(1).
 SYNTH_LIB_OUT := $(SYNTH_BUILD)/lib
 SYNTH_PLAIN   = $(addprefix $(SYNTH_LIB_OUT)/,$(patsubst %.gz,%,$(1)))
 
+# Two makes can unpack the same file at once, so each writes its own part
+# file and renames it into place, which is atomic.
 $(SYNTH_LIB_OUT)/%.lib:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_LIB_OUT)
-	@if test -f $(SYNTH_LIB_DIR)/$*.lib.gz; then \
-	  gzip -dc $(SYNTH_LIB_DIR)/$*.lib.gz > $@.part; \
+	@part=$@.part.$$$$; \
+	if test -f $(SYNTH_LIB_DIR)/$*.lib.gz; then \
+	  gzip -dc $(SYNTH_LIB_DIR)/$*.lib.gz > $$part; \
 	elif test -f $(SYNTH_LIB_DIR)/$*.lib; then \
-	  cp $(SYNTH_LIB_DIR)/$*.lib $@.part; \
+	  cp $(SYNTH_LIB_DIR)/$*.lib $$part; \
 	else \
 	  echo "synth: missing library $(SYNTH_LIB_DIR)/$*.lib(.gz)"; exit 1; \
-	fi
-	@mv $@.part $@
+	fi && mv -f $$part $@ || { rm -f $$part; exit 1; }
 
 # The netlist timed by OpenSTA: the shell of a run with kept modules.
 SYNTH_TIMED = $(if $(strip $(SYNTH_KEEP)),$(SYNTH_DIR)/modules/$(SYNTH_TOP).v,$(SYNTH_NETLIST))
