@@ -18,7 +18,8 @@ PNR_STC_WIN_PARTS := \
 
 PNR_BRD_WIN_PARTS := \
   yf_brd_win_timing yf_brd_win_rings yf_brd_win_egress_row yf_brd_win_arrival yf_brd_win_final \
-  yf_brd_win_soft yf_brd_win_soft.decisions yf_brd_win_stage4 yf_brd_win_hard.stage5
+  yf_brd_win_soft yf_brd_win_soft.decisions yf_brd_win_stage4 yf_brd_win_hard.stage5 \
+  yf_brd_win_banks
 
 PNR_PARAMETERS_yf_brd_win_soft.decisions := -G DECISIONS=1
 PNR_PARAMETERS_yf_brd_win_hard.stage5    := -G MERGE_FRONT=0 -G MERGE_COLUMN=1
