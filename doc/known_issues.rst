@@ -238,10 +238,13 @@ the same reason there.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - Twenty-two units of ``make pnr`` have been laid out (``syn/README.rst``
+     - Twenty-three units of ``make pnr`` have been laid out (``syn/README.rst``
        section 9). The last run of every one of them meets every
        sign-off condition, ``yf_rxfrm_pilot`` included since its ``o_los``
-       leaves a register (+95.0 ps at WC). The units of section
+       leaves a register (+95.0 ps at WC), except ``yf_rxfrm_corr``. Its
+       layout meets setup at WC by 3.5 ps and hold at BC by 32.1 ps, but
+       its proof ended with no answer when its wall budget of 3,600 s ran
+       out (``make pnr-yf_rxfrm_corr``). The units of section
        9.7 were not laid out, and the logic around the units (framer
        shell, lane shell, windows, decoders, top) is laid out by no run.
        ``make pnr`` as one target has not been run.
