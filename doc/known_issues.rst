@@ -238,11 +238,14 @@ the same reason there.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - Twenty-two units of ``make pnr`` have been laid out (``syn/README.rst``
+     - Twenty-three units of ``make pnr`` have been laid out (``syn/README.rst``
        section 9). The last run of every one of them meets every
        sign-off condition, ``yf_rxfrm_pilot`` included since its ``o_los``
-       leaves a register (+95.0 ps at WC). ``yf_brd_win_stage4`` is not
-       among them. Its layout misses setup at WC by 89.4 ps on a path of 14
+       leaves a register (+95.0 ps at WC), except ``yf_rxfrm_corr``. Its
+       layout meets setup at WC by 3.5 ps and hold at BC by 32.1 ps, but
+       its proof ended with no answer when its wall budget of 3,600 s ran
+       out (``make pnr-yf_rxfrm_corr``). ``yf_brd_win_stage4`` is not
+       among them either. Its layout misses setup at WC by 89.4 ps on a path of 14
        cells from the input ``i_trip[3]`` to the output ``o_engine_word[903]``
        with no register, where a unit alone keeps 0.2 of the period (348
        ps). The batch bits of ``i_trip`` select the engine words of its hard
