@@ -7,11 +7,14 @@
 # =============================================================================
 # Templates for scripts/run_tests.py, which fills in the fields per test and
 # seed. The compile-only pass runs only after a run that failed without its
-# pass line, to tell a build error from a failing test.
+# pass line, to tell a build error from a failing test. A run ends at its
+# 20th error, because an assertion that fails in every cycle otherwise writes
+# a log of a gigabyte and takes minutes.
 SIM_TOOL := poppy
 
 YF_SIM_BUILD       := $(SIM_TOOL) sim -f {files} --top {top} --lint-only
-YF_SIM_RUN         := $(SIM_TOOL) sim -f {files} --top {top} --seed {seed} --threads 1 {plusargs}
+YF_SIM_RUN         := $(SIM_TOOL) sim -f {files} --top {top} --seed {seed} --threads 1 \
+                      --stop-after-errors 20 {plusargs}
 YF_SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {dut}
 
 export YF_SIM_BUILD YF_SIM_RUN YF_SIM_RANDOM_INIT
