@@ -400,9 +400,11 @@ class Mutant:
 # parameters of the parent's instances. The reader lowers the processes
 # itself. A second proc pass spends minutes in proc_dlatch on the window lane,
 # so it is left out, and equiv_make refuses a module that still holds a
-# process.
+# process. A constant index past the end of an array is let through, as the
+# simulator lets it through, so that a mutated loop bound that writes one
+# element too far can be read, and the write is dropped.
 EQUIVALENCE_READ = """\
-read_slang --unroll-limit=1000000 -D SYNTHESIS {blackboxes} {files} --top {module}
+read_slang --unroll-limit=1000000 -Wno-index-oob -D SYNTHESIS {blackboxes} {files} --top {module}
 hierarchy -top {module}
 flatten
 memory_collect
