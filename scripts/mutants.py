@@ -273,9 +273,11 @@ def verdict(results):
     outcomes = {result["outcome"] for result in results}
     if "build" in outcomes:
         return "no build", "the copy does not build"
-    # a simulator stopped by a signal (the kernel's out-of-memory killer) is no kill
+    # A simulator stopped by a signal (the kernel's out-of-memory killer) is no
+    # kill, and its shell reports that as 128 plus the signal number.
     crashed = [result for result in results
-               if result["outcome"] == "fail" and re.match(r"exit -\d", result["reason"])]
+               if result["outcome"] == "fail" and re.match(r"exit (-\d|129|1[3-5]\d)\b",
+                                                           result["reason"])]
     kills = [result for result in results if result["outcome"] == "fail"
              and result["phase"] in ("sim", "post") and result not in crashed]
     if kills:
