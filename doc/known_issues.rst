@@ -258,26 +258,33 @@ the same reason there.
        small window parts have trees shallower than that credit, by up to
        20.1 ps, which their hold slack covers.
    * - Mutants
-     - 73 live rows, 34 in control logic. In the run of ``make check`` of
-       the 2-core run of ``make check`` on ``e6e55d9`` 60 were killed, 11
-       proved equivalent and 2 waived (``make mutants``, 1,514 s, 2,095 s
-       of CPU time). The rows that a long top-level or decoder test killed
-       now name short tests of the regression lists, each seen to kill
-       them (``dv/tests/README.rst`` section 7.1). ``m052`` is killed by an
-       injected error that lands in the frame header on the fixed seed of
-       ``inject_short``. Rows prove equivalent on the mutated
+     - 81 live rows, 38 in control logic, of which 67 are killed, 13 proved
+       equivalent and 1 waived. The 2-core run of ``make check`` on
+       ``e6e55d9`` killed 60 of the first 73 rows, proved 11 and waived 2
+       (``make mutants``, 1,514 s, 2,095 s of CPU time). The rows ``m088``
+       to ``m095`` came later and were run alone with ``make mutants``,
+       which killed 7 in 5 to 27 s of CPU time each and proved ``m089``,
+       and ``m060``, waived before, was proved once the reads let an index
+       past the end of an array through. ``make check`` has not been run
+       with the 81 rows. The rows that a long top-level or decoder test
+       killed now name short tests of the regression lists, each seen to
+       kill them (``dv/tests/README.rst`` section 7.1). ``m052`` is killed
+       by an injected error that lands in the frame header on the fixed
+       seed of ``inject_short``. Rows prove equivalent on the mutated
        modules before anything is simulated, by netlist identity where
        both copies elaborate the same and otherwise by the Yosys
        equivalence flow. ``m067`` lies in a function of a package and is
        proved on a wrapper that calls it, and ``m013`` on a wrapper with
-       the parameters of both its instances. The two waived rows are ``m022``, whose register is always
-       loaded before it is read, and ``m060``, whose extra generate pass
-       assigns past the end of two vectors, which the equivalence flow
-       cannot read. ``m023``, ``m025``, ``m063`` and ``m068`` left the table
-       with their lines in the egress and window timing changes. ``m080``
-       writes ones into the spare staircase columns 510 and 511, which no
-       read uses, and is killed by the assertion that these columns are
-       written as zeros.
+       the parameters of both its instances. The waived row is ``m022``,
+       whose register is always loaded before it is read. ``m088`` hangs
+       the simulator at time 0 in the position check of a ring without
+       rows, and is killed only because the braided decoder testbench
+       checks the shape of every ring and exits the process at time 0.
+       ``m023``, ``m025``, ``m063`` and ``m068`` left the table with their
+       lines in the egress and window timing changes. ``m080`` writes ones
+       into the spare staircase columns 510 and 511, which no read uses,
+       and is killed by the assertion that these columns are written as
+       zeros.
    * - CI run time
      - ``make check`` through ``.ci/run`` on a clean clone of ``e6e55d9``
        with an empty ``HOME`` passed in 4,874 s on two cores (``taskset -c
