@@ -38,6 +38,12 @@ foreach instance [get_cells -hierarchical *] {
     }
     box {
       incr figure(boxes)
+      set name [get_property $cell name]
+      if {[info exists box_count($name)]} {
+        incr box_count($name)
+      } else {
+        set box_count($name) 1
+      }
     }
   }
 }
@@ -55,4 +61,9 @@ foreach key {cells registers logic_area macros macro_area boxes} {
   } else {
     puts "figure $key $figure($key)"
   }
+}
+
+# Instances of each box cell, timing models and stubs alike
+foreach name [lsort [array names box_count]] {
+  puts "figure box $name $box_count($name)"
 }

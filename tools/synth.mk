@@ -84,19 +84,30 @@ SYNTH_MACRO_LIBS = $(patsubst %,$(SYNTH_MACRO_DIR)/%.lib,$(SYNTH_MACROS))
 SYNTH_BOXES ?=
 SYNTH_MODEL ?= 1
 
+# The figures of a run add those of each model cell once per instance, and
+# the run fails if a box of SYNTH_BOXES is in neither the netlist nor a kept
+# module. A kept module timed alone may hold none (SYNTH_BOX_CHECK=0).
+SYNTH_BOX_CHECK ?= 1
+
 # Units whose timing model cannot be written stand as black boxes without
 # one (SYNTH_BUDGET). OpenSTA's timing model takes one timing of the whole
 # netlist per input pin, which a unit with thousands of input bits and
 # hundreds of thousands of cells does not finish in hours. Such a box is
-# timed as a cell of its port budgets, written from the port declarations of
-# its netlist: the unit was timed with 0.4 of the period outside each of its
-# ports, so here the box takes the other 0.6. An input has a setup time of
-# 0.6 of the period, and an output is valid 0.6 of the period after the
-# clock. A second library gives the outputs a minimum delay of 0 for hold. A
-# path through such a box is thus checked in two halves, each against its
-# own budget, and the halves add up to the period.
+# timed as a cell of its port times, written from the port declarations of
+# its netlist. Every run writes the times of its own ports at each corner
+# (ports_<corner>.txt): the latest and earliest arrival of each output, and
+# the setup and hold required time of each input. A stub pin takes these, so
+# that a path between the parent and the box, and a wire between two boxes,
+# is checked against the real delay inside the box. A port on a path from an
+# input port to an output port of the box, and a port with no path, keeps
+# the budget instead: the unit was timed with 0.4 of the period outside each
+# of its ports, so the box takes the other 0.6. Such an input has a setup
+# time of 0.6 of the period and a hold time of 0, and such an output is
+# valid 0.6 of the period after the clock, or at once for hold. With
+# SYNTH_STUB_TIMES=0 every pin keeps the budget.
 SYNTH_BUDGET ?=
 SYNTH_BUDGET_SHARE := 0.4
+SYNTH_STUB_TIMES ?= 1
 
 # Each input pin of a stub loads its driver with about one register data pin
 # (fF), because the logic behind it is not seen. Each output has the slew of
@@ -161,21 +172,28 @@ SYNTH_UNITS := \
   yf_rxfrm:rtl/rx/yf_rxfrm.f \
   yf_egress:rtl/rx/yf_egress.f
 
-# The staircase receive units are not in the top yet and are run apart by
-# make synth-stc-units. synth-table lists them as not run until they are.
+# The staircase receive units run alone from their own lists. They are parts
+# of make synth as well and share their folders, so the later run counts.
 SYNTH_STC_UNITS := \
   yf_ham_sd:rtl/dec/yf_ham_sd.f \
   yf_bch_hd_stc:rtl/dec/yf_gf.f,rtl/dec/yf_bch_hd_stc.f \
   yf_stc_win:rtl/dec/yf_gf.f,rtl/dec/yf_bch_hd_stc.f,rtl/dec/yf_stc_win.f
 
-# The decoder parts that the top takes as boxes, each built once from the
-# whole list. The engines repeat 24 and 16 times and stand in the top as
-# cells of their timing models. The window lane repeats twice and stands as
-# a budgeted box. It keeps its stages whole, so that each distinct stage is
-# built and timed once and the lane is timed on its shell.
-SYNTH_PARTS        := yf_siso yf_bch_hd_word
-SYNTH_BUDGET_PARTS := yf_brd_win_lane
+# The decoder parts, each built once from the whole list. The engines stand
+# as cells of their timing models, the braided engines (24 and 16) in the
+# top and the staircase word decoders (16) in the staircase window. The
+# braided window lane (2), the staircase window and the inner decoder stand
+# in the top as budgeted boxes. The lane and the window keep their stages
+# whole, so that each distinct stage is built and timed once and the part is
+# timed on its shell. A part that holds boxes of its own names them in
+# SYNTH_BOXES_<part>, and its figures count them.
+SYNTH_PARTS        := yf_siso yf_bch_hd_word yf_bch_hd_stc
+SYNTH_BUDGET_PARTS := yf_brd_win_lane yf_stc_win yf_ham_sd
 SYNTH_KEEP_yf_brd_win_lane := yf_brd_win_soft yf_brd_win_stage4 yf_brd_win_hard
+SYNTH_KEEP_yf_stc_win      := yf_stc_win_arrival yf_stc_win_timing yf_stc_win_banks yf_stc_win_decode \
+                              yf_stc_win_final
+SYNTH_BOXES_yf_stc_win     := yf_bch_hd_stc
+SYNTH_TOP_BOXES = $(filter-out $(foreach part,$(SYNTH_BUDGET_PARTS),$(SYNTH_BOXES_$(part))),$(SYNTH_PARTS))
 
 # =============================================================================
 # One run
@@ -214,7 +232,7 @@ synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	@$(MAKE) --no-print-directory synth-time
 
 synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
-	@for file in $(SYNTH_NETLIST) $(SYNTH_SDC) tools/sta_figures.tcl \
+	@for file in $(SYNTH_NETLIST) $(SYNTH_SDC) tools/sta_figures.tcl tools/sta_ports.tcl tools/synth_stub.awk \
 	             $(call SYNTH_BOX_LIBS,ss) $(call SYNTH_BOX_LIBS,ff) \
 	             $(if $(filter 1,$(SYNTH_GATES)),$(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/synth.log); do \
 	  test -f $$file || { echo "synth: missing $$file"; exit 1; }; done
@@ -237,29 +255,37 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  sources="$$sources $$box:$$file"; done; \
 	for pair in $$sources; do \
 	  module=$${pair%%:*}; stub=$(SYNTH_DIR)/stubs/$$module; \
+	  times=$(SYNTH_DIR)/parts/$$module; [[ -d $$times ]] || times=$(SYNTH_BUILD)/$$module; \
 	  awk -v name=$$module '$$1 == "module" { n = $$2; sub(/\(.*$$/, "", n); inside = (n == name); header = inside } \
 	       inside && header { print; if ($$0 ~ /\);[[:space:]]*$$/) header = 0; next } \
 	       inside && $$1 ~ /^(input|output|inout)$$/ { print } \
 	       inside && $$1 == "endmodule" { print; inside = 0 }' $${pair#*:} > $$stub.v; \
 	  grep -qE '^[[:space:]]*(input|output)' $$stub.v || { echo "synth: FAILED, no ports of $$module in $${pair#*:}"; exit 1; }; \
-	  for bound in max min; do \
-	    delay=$$(awk -v p=$(SYNTH_PERIOD) -v s=$(SYNTH_BUDGET_SHARE) -v b=$$bound 'BEGIN {print (b == "max") ? (1 - s) * p : 0}'); \
-	    awk -v cell=$$module -v library=$${module}_$$bound -v clock=i_clk -v load=$(SYNTH_BUDGET_LOAD) \
-	      -v setup=$$(awk -v p=$(SYNTH_PERIOD) -v s=$(SYNTH_BUDGET_SHARE) 'BEGIN {print (1 - s) * p}') \
-	      -v delay=$$delay -v slew=$(SYNTH_BUDGET_SLEW) -f tools/synth_stub.awk $$stub.v > $$stub.$$bound.lib; \
-	    grep -q "cell ($$module)" $$stub.$$bound.lib || { echo "synth: FAILED, no stub of $$module"; exit 1; }; \
+	  for corner in $(SYNTH_CORNERS); do \
+	    file=""; \
+	    if (( $(SYNTH_STUB_TIMES) )); then \
+	      file=$$times/ports_$$corner.txt; \
+	      test -s $$file || { echo "synth: FAILED, no port times of $$module ($$file)"; exit 1; }; fi; \
+	    for bound in max min; do \
+	      awk -v cell=$$module -v library=$${module}_$${corner}_$$bound -v clock=i_clk -v bound=$$bound \
+	        -v period=$(SYNTH_PERIOD) -v share=$(SYNTH_BUDGET_SHARE) -v load=$(SYNTH_BUDGET_LOAD) \
+	        -v slew=$(SYNTH_BUDGET_SLEW) -v times=$$file -f tools/synth_stub.awk $$stub.v \
+	        > $$stub.$$corner.$$bound.lib 2>> $(SYNTH_DIR)/stubs/pins_$$corner.rpt; \
+	      grep -q "cell ($$module)" $$stub.$$corner.$$bound.lib || { echo "synth: FAILED, no stub of $$module"; exit 1; }; \
+	    done; \
+	    grep -q 'clock : true' $$stub.$$corner.max.lib || { echo "synth: FAILED, no clock pin i_clk on $$module"; exit 1; }; \
 	  done; \
-	  grep -q 'clock : true' $$stub.max.lib || { echo "synth: FAILED, no clock pin i_clk on $$module"; exit 1; }; \
 	done
 
 	@# Setup and hold at both corners on the netlist, its figures at the
-	@# slow corner (they are the same at both), and a timing model of the
-	@# netlist at each corner for a run that takes it as a box
+	@# slow corner (they are the same at both), a timing model of the
+	@# netlist at each corner for a run that takes it as a box, and the
+	@# times of its ports for a run that takes it as a budgeted box
 	@for corner in $(SYNTH_CORNERS); do \
 	  status=0; \
 	  if [[ $$corner == ss ]]; then libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(call SYNTH_BOX_LIBS,ss)"; \
 	  else libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_FF)) $(call SYNTH_BOX_LIBS,ff)"; fi; \
-	  stubs=$$(ls $(SYNTH_DIR)/stubs/*.max.lib 2>/dev/null || true); \
+	  stubs=$$(ls $(SYNTH_DIR)/stubs/*.$$corner.max.lib 2>/dev/null || true); \
 	  { for lib in $$libs $(SYNTH_MACRO_LIBS); do echo "read_liberty $$lib"; done; \
 	    for stub in $$stubs; do echo "read_liberty -max $$stub"; echo "read_liberty -min $${stub%.max.lib}.min.lib"; done; \
 	    for file in $(SYNTH_TIMED); do echo "read_verilog $$file"; done; \
@@ -276,7 +302,10 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	      echo "source tools/sta_figures.tcl"; fi; \
 	    if (( $(SYNTH_MODEL) )); then \
 	      echo "write_timing_model -library_name $(SYNTH_TOP)_$$corner $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib"; fi; \
+	    echo "set ports_file $(SYNTH_DIR)/ports_$$corner.txt"; \
+	    echo "source tools/sta_ports.tcl"; \
 	    echo "exit"; } > $(SYNTH_DIR)/sta_$$corner.tcl; \
+	  rm -f $(SYNTH_DIR)/ports_$$corner.txt; \
 	  $(SYNTH_LIMIT) sta -no_init -no_splash -exit $(SYNTH_DIR)/sta_$$corner.tcl \
 	    > $(SYNTH_DIR)/sta_$$corner.rpt 2>&1 || status=$$?; \
 	  if (( status != 0 )); then \
@@ -286,6 +315,7 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	    echo "synth: FAILED, timing of $(SYNTH_TOP) at $$corner ($(SYNTH_DIR)/sta_$$corner.rpt)"; exit 1; fi; \
 	  if (( $(SYNTH_MODEL) )) && ! test -s $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib; then \
 	    echo "synth: FAILED, no timing model of $(SYNTH_TOP) at $$corner"; exit 1; fi; \
+	  test -s $(SYNTH_DIR)/ports_$$corner.txt || { echo "synth: FAILED, no port times of $(SYNTH_TOP) at $$corner"; exit 1; }; \
 	done
 
 	@if (( $(SYNTH_MODEL) )); then $(MAKE) --no-print-directory synth-models; fi
@@ -318,8 +348,8 @@ synth-kept:
 	    done; \
 	  done; \
 	  $(MAKE) --no-print-directory synth-time SYNTH_TOP=$$module SYNTH_DIR=$(SYNTH_DIR)/parts/$$module \
-	    SYNTH_NETLIST="$$files" SYNTH_SDC=syn/yf_unit.sdc SYNTH_KEEP= SYNTH_BOXES= SYNTH_BUDGET= \
-	    SYNTH_GATES=0 SYNTH_MODEL=0 SYNTH_CORNERS="ss ff" || exit 1; \
+	    SYNTH_NETLIST="$$files" SYNTH_SDC=syn/yf_unit.sdc SYNTH_KEEP= SYNTH_BOXES="$(SYNTH_BOXES)" SYNTH_BUDGET= \
+	    SYNTH_GATES=0 SYNTH_MODEL=0 SYNTH_CORNERS="ss ff" SYNTH_BOX_CHECK=0 || exit 1; \
 	done
 
 # The timing models lose their clock tree paths. The netlist of a unit has no
@@ -397,15 +427,45 @@ synth-summary:
 	  done; \
 	  [[ -n $$kept ]] || { echo "synth: FAILED, no kept module in $(SYNTH_TIMED)"; exit 1; }; \
 	fi; \
+	instances() { awk -v name=$$1 '$$1 == "figure" && $$2 == "box" && $$3 == name {print $$4}' $(SYNTH_DIR)/sta_ss.rpt; }; \
+	models=""; \
+	for box in $(SYNTH_BOXES); do \
+	  count=$$(instances $$box); count=$${count:-0}; total=$$count; \
+	  for pair in $$kept; do \
+	    inner=$$(figure $(SYNTH_DIR)/parts/$${pair%%:*}/summary.txt model_$$box); \
+	    total=$$(( total + $${pair##*:} * $${inner:-0} )); \
+	  done; \
+	  (( total > 0 || ! $(SYNTH_BOX_CHECK) )) || { echo "synth: FAILED, box $$box is not in the netlist"; exit 1; }; \
+	  models="$$models model_$$box $$total"; \
+	  (( count > 0 )) || continue; \
+	  dir=$(SYNTH_BUILD)/$$box; \
+	  test -f $$dir/summary.txt || { echo "synth: missing $$dir/summary.txt"; exit 1; }; \
+	  for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST); do \
+	    [[ -n $$(figure $$dir/summary.txt $$key) ]] || { echo "synth: FAILED, $$key of $$box is missing"; exit 1; }; \
+	  done; \
+	  cells=$$(( cells + count * $$(figure $$dir/summary.txt cells) )); \
+	  registers=$$(( registers + count * $$(figure $$dir/summary.txt registers) )); \
+	  macros=$$(( macros + count * $$(figure $$dir/summary.txt macros) )); \
+	  area=$$(awk -v a=$$area -v n=$$count -v b=$$(figure $$dir/summary.txt logic_area_um2) 'BEGIN {printf "%.1f", a + n * b}'); \
+	  macro_area=$$(awk -v a=$$macro_area -v n=$$count -v b=$$(figure $$dir/summary.txt macro_area_um2) \
+	    'BEGIN {printf "%.1f", a + n * b}'); \
+	  for check in ss_setup ff_setup ss_hold ff_hold; do \
+	    own=worst_$$check; \
+	    declare "worst_$$check=$$(awk -v a=$${!own} -v b=$$(figure $$dir/summary.txt worst_$${check}_ws_ps) \
+	      'BEGIN {print (b < a) ? b : a}')"; \
+	  done; \
+	done; \
 	for box in $(SYNTH_BOXES) $(SYNTH_BUDGET); do \
-	  count=$$(grep -cE "^[[:space:]]*$$box[[:space:]]" $(SYNTH_TIMED) || true); \
-	  (( count > 0 )) || { echo "synth: FAILED, box $$box is not in the netlist"; exit 1; }; \
+	  count=$$(instances $$box); count=$${count:-0}; \
+	  [[ " $(SYNTH_BOXES) " == *" $$box "* ]] || (( count > 0 )) || { \
+	    echo "synth: FAILED, box $$box is not in the netlist" >&2; exit 1; }; \
 	  printf '%-24s %8d\n' $$box $$count; \
-	done > $(SYNTH_DIR)/boxes.rpt; \
+	done > $(SYNTH_DIR)/boxes.rpt || exit 1; \
 	{ printf '%-22s %s\n' top $(SYNTH_TOP) cells $$cells registers $$registers logic_area_um2 $$area \
 	    macros $$macros macro_area_um2 $$macro_area boxes $$own_boxes; \
 	  if [[ -n $$kept ]]; then printf '%-22s %s\n' kept "$${kept# }" shell_cells $$own_cells \
 	    shell_registers $$own_registers shell_logic_area_um2 $$own_logic_area shell_macros $$own_macros; fi; \
+	  if [[ -n $$models ]]; then printf '%-22s %s\n' $$models; fi; \
 	  printf '%-22s %s\n' \
 	    sta_ss_setup_ws_ps $$setup_ss sta_ss_setup_tns_ps $$setup_tns_ss \
 	    sta_ss_hold_ws_ps $$hold_ss sta_ss_hold_tns_ps $$hold_tns_ss \
@@ -438,21 +498,23 @@ synth-summary:
 # =============================================================================
 # Whole design
 # =============================================================================
-# The decoder parts are built once each, and the top takes them as boxes
-# with their timing models. The totals add each part once per instance.
+# The decoder parts are built once each, the engines first, since the
+# window takes its word decoders as cells of their models. The top takes the
+# parts as boxes, and the totals add each budgeted part once per instance to
+# the figures of the top, which count the engines of its model cells.
 synth:
 	@for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
 	  $(MAKE) --no-print-directory synth-part-$$part || exit 1; done
 	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(TOP) SYNTH_FILES=$(SYNTH_SOURCE)/$(FILELIST) \
 	  SYNTH_SKIP=$(SYNTH_SOURCE)/rtl/common/macros/yf_macros.f \
-	  SYNTH_BOXES="$(SYNTH_PARTS)" SYNTH_BUDGET="$(SYNTH_BUDGET_PARTS)" SYNTH_MODEL=0 \
+	  SYNTH_BOXES="$(SYNTH_TOP_BOXES)" SYNTH_BUDGET="$(SYNTH_BUDGET_PARTS)" SYNTH_MODEL=0 \
 	  SYNTH_STAGES=$(SYNTH_STAGES_TOP)
 	@$(MAKE) --no-print-directory synth-total
 
 synth-part-%:
 	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$* SYNTH_FILES=$(SYNTH_SOURCE)/$(FILELIST) \
 	  SYNTH_SKIP=$(SYNTH_SOURCE)/rtl/common/macros/yf_macros.f \
-	  SYNTH_SDC=syn/yf_unit.sdc SYNTH_KEEP="$(SYNTH_KEEP_$*)" \
+	  SYNTH_SDC=syn/yf_unit.sdc SYNTH_KEEP="$(SYNTH_KEEP_$*)" SYNTH_BOXES="$(SYNTH_BOXES_$*)" \
 	  SYNTH_MODEL=$(if $(filter $*,$(SYNTH_BUDGET_PARTS)),0,1)
 
 # Totals of the top and its parts from the summaries of their runs
@@ -466,7 +528,7 @@ synth-total:
 	  declare "worst_$$check=$$(figure $$top worst_$${check}_ws_ps)"; \
 	  [[ -n $$(figure $$top worst_$${check}_ws_ps) ]] || { echo "synth: FAILED, worst_$${check}_ws_ps of $(TOP) is missing"; exit 1; }; \
 	done; \
-	for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
+	for part in $(SYNTH_BUDGET_PARTS); do \
 	  count=$$(awk -v name=$$part '$$1 == name {print $$2}' $$top/boxes.rpt); \
 	  dir=$(SYNTH_BUILD)/$$part; \
 	  test -f $$dir/summary.txt || { echo "synth: missing $$dir/summary.txt"; exit 1; }; \
@@ -511,8 +573,9 @@ synth-stc-units:
 	@$(MAKE) --no-print-directory synth-units SYNTH_UNITS="$(SYNTH_STC_UNITS)"
 
 # One line per run from the summaries: units, parts, the kept modules of the
-# lane, the top and the whole design. Every run of make synth and make
-# synth-units must be there, and a staircase unit not yet run is listed so.
+# lane and the window, the top and the whole design. Every run of make synth
+# and make synth-units must be there. A part counts its model cells and kept
+# modules, which follow it once each.
 synth-table:
 	@figure() { awk -v key=$$2 '$$1 == key {print $$2; exit}' $$1/summary.txt; }; \
 	row() { printf '%-34s %10s %9s %12s %7s %12s %9s %9s %8s %8s  %s\n' "$$@"; }; \
@@ -527,9 +590,6 @@ synth-table:
 	for pair in $(SYNTH_UNITS); do unit=$${pair%%:*}; \
 	  test -f $(SYNTH_BUILD)/$$unit/summary.txt || { echo "synth: FAILED, $$unit has not been run"; exit 1; }; \
 	  line $(SYNTH_BUILD)/$$unit $$unit "make synth-units" || exit 1; done; \
-	for pair in $(SYNTH_STC_UNITS); do unit=$${pair%%:*}; \
-	  if test -f $(SYNTH_BUILD)/$$unit/summary.txt; then line $(SYNTH_BUILD)/$$unit $$unit "make synth-stc-units" || exit 1; \
-	  else row $$unit - - - - - - - - - "not run"; fi; done; \
 	for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
 	  test -f $(SYNTH_BUILD)/$$part/summary.txt || { echo "synth: FAILED, $$part has not been run"; exit 1; }; \
 	  line $(SYNTH_BUILD)/$$part $$part "make synth" || exit 1; \

@@ -1,25 +1,47 @@
 # =============================================================================
-# synth_stub.awk : Liberty cell of the port budgets of a budgeted box
+# synth_stub.awk : Liberty cell of the port times of a budgeted box
 # =============================================================================
 
 # Reads the port declarations of one module of a netlist. Arguments: cell=,
-# library=, clock= (the clock pin), load= (fF), setup= (ps before the edge
-# at which an input is due), delay= (ps after the edge at which an output is
-# valid) and slew= (ps at every output). Every pin is timed like a register
-# pin, so that OpenSTA takes the budgets from arcs rather than from one
-# constraint a pin. The minimum delay of 0 goes into a second library, which
-# the hold check reads.
+# library=, clock= (the clock pin), bound= (max or min), period= (ps),
+# share= (the part of the period outside each port in the run of the box),
+# load= (fF), slew= (ps at every output) and times= (the port times that
+# sta_ports.tcl wrote in the run of the box, or empty). Every pin is timed
+# like a register pin, so that OpenSTA takes the times from arcs rather than
+# from one constraint a pin.
+#
+# A measured input is due at its setup required time and held until its hold
+# required time, and a measured output is valid at its latest arrival in the
+# max library and at its earliest in the min library. Any other pin keeps the
+# budget: an input is due 1 - share of the period before the edge with a hold
+# time of 0, and an output is valid 1 - share of the period after the edge,
+# or at once in the min library.
+
+BEGIN {
+  budget = (1 - share) * period
+  if (times != "") {
+    while ((getline entry < times) > 0) {
+      split(entry, field, " ")
+      if (field[3] == "measured") { kind[field[1]] = field[2]; first[field[1]] = field[4]; second[field[1]] = field[5] }
+    }
+    close(times)
+  }
+}
 
 # =============================================================================
 # Ports
 # =============================================================================
 $1 ~ /^(input|output|inout)$/ {
   line = $0; sub(/;.*$/, "", line); n = split(line, word, /[ \t]+/)
-  first = (word[1] == "") ? 2 : 1
-  dir = word[first]
-  if (word[first + 1] ~ /^\[/) { range = word[first + 1]; name = word[first + 2] } else { range = ""; name = word[first + 1] }
-  count++; pin_dir[count] = dir; pin_name[count] = name; pin_range[count] = range; pin_type[count] = ""
-  if (range != "") { gsub(/[\[\]]/, "", range); split(range, bound, ":"); types[bound[1] "_" bound[2]] = 1; pin_type[count] = bound[1] "_" bound[2] }
+  start = (word[1] == "") ? 2 : 1
+  dir = word[start]
+  if (word[start + 1] ~ /^\[/) { range = word[start + 1]; name = word[start + 2] } else { range = ""; name = word[start + 1] }
+  count++; pin_dir[count] = dir; pin_name[count] = name; pin_type[count] = ""
+  if (range != "") {
+    gsub(/[\[\]]/, "", range); split(range, bound_of, ":")
+    types[bound_of[1] "_" bound_of[2]] = 1; pin_type[count] = bound_of[1] "_" bound_of[2]
+    pin_high[count] = bound_of[1]; pin_low[count] = bound_of[2]
+  }
 }
 
 # =============================================================================
@@ -29,18 +51,29 @@ function scalar(group, value) {
   printf "        %s (scalar) {\n          values (\"%s\");\n        }\n", group, value
 }
 
-function arcs(dir, name) {
+function constraint(type, value) {
+  printf "      timing () {\n        related_pin : \"%s\";\n        timing_type : %s;\n", clock, type
+  scalar("rise_constraint", value); scalar("fall_constraint", value)
+  printf "      }\n"
+}
+
+function arcs(dir, name, setup, hold, delay) {
   if (name == clock) {
     printf "      clock : true;\n"
     return
   }
+  if (kind[name] == dir) {
+    setup = period - first[name]; hold = second[name]
+    delay = (bound == "max") ? first[name] : second[name]
+    measured++
+  } else {
+    setup = budget; hold = 0
+    delay = (bound == "max") ? budget : 0
+    budgeted++
+  }
   if (dir == "input") {
-    printf "      timing () {\n        related_pin : \"%s\";\n        timing_type : setup_rising;\n", clock
-    scalar("rise_constraint", setup); scalar("fall_constraint", setup)
-    printf "      }\n"
-    printf "      timing () {\n        related_pin : \"%s\";\n        timing_type : hold_rising;\n", clock
-    scalar("rise_constraint", 0); scalar("fall_constraint", 0)
-    printf "      }\n"
+    constraint("setup_rising", setup)
+    constraint("hold_rising", hold)
   } else {
     printf "      timing () {\n        related_pin : \"%s\";\n        timing_type : rising_edge;\n", clock
     scalar("cell_rise", delay); scalar("cell_fall", delay)
@@ -49,20 +82,32 @@ function arcs(dir, name) {
   }
 }
 
+function pin(dir, name) {
+  printf "    pin (%s) {\n      direction : %s;\n      capacitance : %s;\n", name, dir, load
+  arcs(dir, name)
+  printf "    }\n"
+}
+
 END {
   if (count == 0) exit 1
   printf "library (%s) {\n  delay_model : table_lookup;\n  time_unit : \"1ps\";\n  voltage_unit : \"1V\";\n  current_unit : \"1mA\";\n", library
   printf "  pulling_resistance_unit : \"1kohm\";\n  leakage_power_unit : \"1nW\";\n  capacitive_load_unit (1, ff);\n"
   printf "  nom_process : 1.0;\n  nom_temperature : 25.0;\n  nom_voltage : 0.7;\n"
-  for (t in types) { split(t, b, "_"); width = (b[1] > b[2]) ? b[1] - b[2] + 1 : b[2] - b[1] + 1
-    printf "  type (bus_%s) {\n    base_type : array;\n    data_type : bit;\n    bit_width : %d;\n    bit_from : %s;\n    bit_to : %s;\n    downto : %s;\n  }\n", t, width, b[1], b[2], (b[1] >= b[2]) ? "true" : "false" }
+  for (t in types) {
+    split(t, b, "_"); width = (b[1] > b[2]) ? b[1] - b[2] + 1 : b[2] - b[1] + 1
+    printf "  type (bus_%s) {\n    base_type : array;\n    data_type : bit;\n    bit_width : %d;\n    bit_from : %s;\n    bit_to : %s;\n    downto : %s;\n  }\n", t, width, b[1], b[2], (b[1] >= b[2]) ? "true" : "false"
+  }
   printf "  cell (%s) {\n    area : 0;\n", cell
   for (i = 1; i <= count; i++) {
-    if (pin_type[i] != "") printf "    bus (%s) {\n      bus_type : bus_%s;\n", pin_name[i], pin_type[i]
-    else printf "    pin (%s) {\n", pin_name[i]
-    printf "      direction : %s;\n      capacitance : %s;\n", pin_dir[i], load
-    arcs(pin_dir[i], pin_name[i])
+    if (pin_type[i] == "") { pin(pin_dir[i], pin_name[i]); continue }
+    printf "    bus (%s) {\n      bus_type : bus_%s;\n      direction : %s;\n      capacitance : %s;\n", pin_name[i], pin_type[i], pin_dir[i], load
+    step = (pin_high[i] >= pin_low[i]) ? -1 : 1
+    for (bit = pin_high[i]; ; bit += step) {
+      pin(pin_dir[i], pin_name[i] "[" bit "]")
+      if (bit == pin_low[i]) break
+    }
     printf "    }\n"
   }
   printf "  }\n}\n"
+  printf "%s %d measured %d budgeted\n", cell, measured, budgeted > "/dev/stderr"
 }
