@@ -35,6 +35,10 @@ SYNTH_KEEP_REGISTERS ?= $(if $(filter yf_egress yf_top,$(SYNTH_TOP)),1,0)
 
 SYNTH_TIMEOUT ?= 2400
 
+# With SYNTH_TIME=0 a run stops after synthesis, and make synth-time times
+# its netlist later. Timing takes a fraction of the memory of synthesis.
+SYNTH_TIME ?= 1
+
 # Every run writes its inner stages for the equivalence check (SYNTH_STAGES=0
 # leaves them out). The top run of make synth leaves them out, because they
 # took it from 5.0 to 7.3 GB and the top has no equivalence run.
@@ -229,7 +233,7 @@ synth-one: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  tail -20 $(SYNTH_DIR)/synth.log; \
 	  echo "synth: FAILED with exit status $$status ($(SYNTH_DIR)/synth.log)"; exit 1; fi
 	@grep -E '^Warning' $(SYNTH_DIR)/synth.log || true
-	@$(MAKE) --no-print-directory synth-time
+	@if (( $(SYNTH_TIME) )); then $(MAKE) --no-print-directory synth-time; fi
 
 synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	@for file in $(SYNTH_NETLIST) $(SYNTH_SDC) tools/sta_figures.tcl tools/sta_ports.tcl tools/synth_stub.awk \
