@@ -113,6 +113,9 @@ SYNTH_BUDGET ?=
 SYNTH_BUDGET_SHARE := 0.4
 SYNTH_STUB_TIMES ?= 1
 
+# The top is no box of another run and writes no port times (SYNTH_PORTS=0).
+SYNTH_PORTS ?= $(if $(filter $(TOP),$(SYNTH_TOP)),0,1)
+
 # Each input pin of a stub loads its driver with about one register data pin
 # (fF), because the logic behind it is not seen. Each output has the slew of
 # a register output with a light load (ps).
@@ -306,8 +309,9 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	      echo "source tools/sta_figures.tcl"; fi; \
 	    if (( $(SYNTH_MODEL) )); then \
 	      echo "write_timing_model -library_name $(SYNTH_TOP)_$$corner $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib"; fi; \
-	    echo "set ports_file $(SYNTH_DIR)/ports_$$corner.txt"; \
-	    echo "source tools/sta_ports.tcl"; \
+	    if (( $(SYNTH_PORTS) )); then \
+	      echo "set ports_file $(SYNTH_DIR)/ports_$$corner.txt"; \
+	      echo "source tools/sta_ports.tcl"; fi; \
 	    echo "exit"; } > $(SYNTH_DIR)/sta_$$corner.tcl; \
 	  rm -f $(SYNTH_DIR)/ports_$$corner.txt; \
 	  $(SYNTH_LIMIT) sta -no_init -no_splash -exit $(SYNTH_DIR)/sta_$$corner.tcl \
@@ -319,7 +323,8 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	    echo "synth: FAILED, timing of $(SYNTH_TOP) at $$corner ($(SYNTH_DIR)/sta_$$corner.rpt)"; exit 1; fi; \
 	  if (( $(SYNTH_MODEL) )) && ! test -s $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib; then \
 	    echo "synth: FAILED, no timing model of $(SYNTH_TOP) at $$corner"; exit 1; fi; \
-	  test -s $(SYNTH_DIR)/ports_$$corner.txt || { echo "synth: FAILED, no port times of $(SYNTH_TOP) at $$corner"; exit 1; }; \
+	  if (( $(SYNTH_PORTS) )) && ! test -s $(SYNTH_DIR)/ports_$$corner.txt; then \
+	    echo "synth: FAILED, no port times of $(SYNTH_TOP) at $$corner"; exit 1; fi; \
 	done
 
 	@if (( $(SYNTH_MODEL) )); then $(MAKE) --no-print-directory synth-models; fi
