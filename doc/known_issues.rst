@@ -109,13 +109,19 @@ the same reason there.
        (2,088 per lane), and the worst path into a macro pin has 491.0
        ps of slack at the slow corner. The shell still shows -347.8 ps on
        the stage 3 bypass wire between the stage 2 and stage 3 boxes, which
-       the box budgets leave 0.2 of the period short whatever its delay,
-       and hold misses by 26.0 ps at the fast corner on the write data of a
+       the box budgets leave 0.2 of the period short whatever its delay.
+       Boxes now take the port times of their own runs, but an output on a
+       path from an input port keeps the budget, as nearly every output of
+       the hard stages does, and the soft stages have not been timed with
+       port times. Hold misses by 26.0 ps at the fast corner on the write data of a
        G macro, one gate behind a box output (``make
        synth-part-yf_brd_win_lane``, ``syn/README.rst`` section 7). The
        layout estimate of the lane misses the clock by 29 ps on a port to
        port path through the batch select of stage 4. ``yf_ingress`` meets
-       the clock by 0.6 ps. The
+       the clock by 0.6 ps. The top run of ``570f8ab`` has a WNS of
+       -805.0 ps on a path from the APB address through 27 gates of the
+       register decode to the alarm counter, where its estimate meets the
+       clock (``syn/README.rst`` section 7). The
        decode and final parts of the staircase window were not synthesized
        again after their changes. The loss-of-signal output of
        ``yf_rxfrm_pilot`` now leaves a register, and its layout meets setup
@@ -123,20 +129,20 @@ the same reason there.
        pnr-yf_rxfrm_pilot``), where it missed setup by 41.6 ps.
    * - Whole-design timing
      - There is no whole-design figure, and ``make synth-total`` fails for
-       want of a top run. The top now holds the staircase decoder, which
-       ``make synth`` takes whole into the top run, so that run would hold
-       about 3.2 million cells and need some 14 GB by the rate of the last
-       top run, past the 12 GiB cap of one run. On ``d8ba5e9`` it was
-       stopped by the out-of-memory killer at 7.3 GB and then by hand, and
-       on ``04fac38`` it was not run, so the estimate is not measured. The
-       staircase decoder must stand in the top as parts first, and its inner decoder and window cannot
-       both be budgeted boxes, because the wire between two stubs misses by
-       0.2 of the period whatever its logic (``syn/README.rst`` section 5).
-       On ``04fac38`` the engines were run again (``make
-       synth-part-yf_siso``, ``make synth-part-yf_bch_hd_word``). The lane
-       was run on ``659e0eb`` (item above). Until the top is run, the paths between the units
-       of the top, the braided window outside its lanes and the paths
-       between the lanes and the engines are timed by no run.
+       want of a timed top. The staircase decoder now stands in the top as
+       parts: the word decoder as cells of its timing model inside the
+       window, and the window and the inner decoder as budgeted boxes, whose
+       stubs take the port times measured in their own runs
+       (``syn/README.rst`` section 5). On ``570f8ab`` the top was
+       synthesized with these boxes in 4.4 GB (1,262,907 cells, estimate
+       +21 ps), and the engines and the inner decoder were run (``make
+       synth-part-<part>``). The timing of the lane and the window, whose
+       port times the stubs of the top need, was stopped for time on a
+       shared machine, so the top was not timed by OpenSTA
+       (``syn/README.rst`` sections 6.2 and 8). Until it is, the paths
+       between the units of the top, the braided window outside its lanes,
+       the paths between the lanes and the engines, and those between the
+       inner decoder and the staircase window are timed by no run.
    * - Window registers
      - The braided window keeps about 290 kbit of pipeline registers per
        lane outside its macros (``doc/braided_window.rst`` section 5.2),
