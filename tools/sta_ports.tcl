@@ -31,15 +31,8 @@ foreach port [all_inputs -no_clocks] {
 }
 set outputs [all_outputs]
 
-proc connected {port} {
-  set net [get_nets -quiet [get_full_name $port]]
-  if {$net eq ""} {
-    return 1
-  }
-  return [expr {[llength [get_pins -quiet -of_objects $net]] > 0}]
-}
-
-# A slack that OpenSTA cannot give reads INF.
+# A slack that OpenSTA cannot give reads INF. An input without loads has a
+# required time of 0 and counts as open.
 proc slack {port bound} {
   set value [get_property $port slack_$bound]
   if {![string is double -strict $value] || abs($value) > 1e20} {
@@ -49,22 +42,28 @@ proc slack {port bound} {
 }
 
 # =============================================================================
-# Times
+# Times and through paths
 # =============================================================================
-# With delays of 0 at every port, the setup slack of an input is its setup
-# required time and its hold slack the negative of its hold required time.
-# The setup slack of an output is the period less its latest arrival, and
-# its hold slack its earliest arrival.
-set_input_delay  -clock $clock_name -max 0.0 $inputs
+# Outputs first, with ten periods of input delay and none at the outputs. An
+# output that an input reaches then misses by more than eight periods. The
+# setup slack of any other output is the period less its latest arrival and
+# its hold slack its earliest arrival. The setup slack of an input is its
+# setup required time less the ten periods, and its hold slack, with a
+# minimum delay of 0, the negative of its hold required time.
+set_input_delay  -clock $clock_name -max $far $inputs
 set_input_delay  -clock $clock_name -min 0.0 $inputs
 set_output_delay -clock $clock_name -max 0.0 $outputs
 set_output_delay -clock $clock_name -min 0.0 $outputs
 
+set through 0
 foreach port $outputs {
   set name [get_full_name $port]
   set late [slack $port max]
   set early [slack $port min]
-  if {$late eq {} || $early eq {}} {
+  if {$late ne {} && $late < -8.0 * $clock_period} {
+    set line($name) "output through - -"
+    incr through
+  } elseif {$late eq {} || $early eq {}} {
     set line($name) "output open - -"
   } else {
     set line($name) [format "output measured %.1f %.1f" [expr {$clock_period - $late}] $early]
@@ -74,27 +73,19 @@ foreach port $inputs {
   set name [get_full_name $port]
   set setup [slack $port max]
   set hold [slack $port min]
-  if {![connected $port] || $setup eq {} || $hold eq {} || $setup <= 0.0} {
+  if {$setup ne {}} {
+    set setup [expr {$setup + $far}]
+  }
+  if {$setup eq {} || $hold eq {} || $setup <= 0.0} {
     set line($name) "input open - -"
   } else {
     set line($name) [format "input measured %.1f %.1f" $setup [expr {-$hold}]]
   }
 }
 
-# Through paths. With ten periods of input delay an output that an input
-# reaches misses by more than eight periods, and so does an input that
-# reaches an output with ten periods of output delay.
-set through 0
-set_input_delay -clock $clock_name -max $far $inputs
-foreach port $outputs {
-  set value [slack $port max]
-  if {$value ne {} && $value < -8.0 * $clock_period} {
-    set line([get_full_name $port]) "output through - -"
-    incr through
-  }
-}
-
-set_input_delay -clock $clock_name -max 0.0 $inputs
+# Then inputs, with ten periods of output delay. An input that reaches an
+# output then misses by more than eight periods.
+set_input_delay  -clock $clock_name -max 0.0 $inputs
 set_output_delay -clock $clock_name -max $far $outputs
 foreach port $inputs {
   set value [slack $port max]
