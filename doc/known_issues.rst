@@ -135,11 +135,13 @@ the same reason there.
        stubs take the port times measured in their own runs
        (``syn/README.rst`` section 5). On ``570f8ab`` the top was
        synthesized with these boxes in 4.4 GB (1,262,907 cells, estimate
-       +21 ps), and the engines and the inner decoder were run (``make
-       synth-part-<part>``). The timing of the lane and the window, whose
-       port times the stubs of the top need, was stopped for time on a
-       shared machine, so the top was not timed by OpenSTA
-       (``syn/README.rst`` sections 6.2 and 8). Until it is, the paths
+       +21 ps, ``make synth-one SYNTH_TOP=yf_top`` with the boxes of
+       ``make synth``), and the engines and the inner decoder were run
+       (``make synth-part-<part>``). The stubs of the top need the port
+       times of the lane and the window. The timing of the lane was stopped
+       by its 40-minute limit on a shared machine, and the window was
+       synthesized (estimate -228 ps) but not timed, so the top was not
+       timed by OpenSTA (``syn/README.rst`` sections 6.2 and 8). Until it is, the paths
        between the units of the top, the braided window outside its lanes,
        the paths between the lanes and the engines, and those between the
        inner decoder and the staircase window are timed by no run.
