@@ -121,9 +121,12 @@ the same reason there.
        the clock by 0.6 ps. The top run of ``570f8ab`` has a WNS of
        -805.0 ps on a path from the APB address through 27 gates of the
        register decode to the alarm counter, where its estimate meets the
-       clock (``syn/README.rst`` section 7). The
-       decode and final parts of the staircase window were not synthesized
-       again after their changes. The loss-of-signal output of
+       clock (``syn/README.rst`` section 7). In the window run of
+       ``570f8ab`` the arrival misses by 112.0 ps and the decode stage by
+       175.8 ps against the unit budgets at their ports, and the shell meets
+       the clock on the wires between these ports with the times measured
+       on both sides (``make synth-part-yf_stc_win`` and ``make
+       synth-time``, ``syn/README.rst`` section 6.1). The loss-of-signal output of
        ``yf_rxfrm_pilot`` now leaves a register, and its layout meets setup
        at WC by 95.0 ps and hold at BC by 15.0 ps (``make
        pnr-yf_rxfrm_pilot``), where it missed setup by 41.6 ps.
@@ -138,10 +141,13 @@ the same reason there.
        +21 ps, ``make synth-one SYNTH_TOP=yf_top`` with the boxes of
        ``make synth``), and the engines and the inner decoder were run
        (``make synth-part-<part>``). The stubs of the top need the port
-       times of the lane and the window. The timing of the lane was stopped
-       by its 40-minute limit on a shared machine, and the window was
-       synthesized (estimate -228 ps) but not timed, so the top was not
-       timed by OpenSTA (``syn/README.rst`` sections 6.2 and 8). Until it is, the paths
+       times of the lane and the window. The window was run on
+       ``570f8ab`` (1,922,704 cells with its word decoders, estimate
+       -228 ps). Its shell misses by 347.8 ps at the slow corner only on a
+       wire between two ports that keep their budgets, which is
+       pessimistic. The timing of the lane was stopped by its 40-minute
+       limit on a shared machine, so the top was not timed by OpenSTA
+       (``syn/README.rst`` sections 6 to 8). Until it is, the paths
        between the units of the top, the braided window outside its lanes,
        the paths between the lanes and the engines, and those between the
        inner decoder and the staircase window are timed by no run.
