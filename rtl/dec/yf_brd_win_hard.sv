@@ -19,7 +19,7 @@ module yf_brd_win_hard
     input  bit_block_t     [    BRD_COLUMNS-1:0] i_back,
     input  bit_block_t     [    BRD_COLUMNS-1:0] i_front,
     // engines
-    input  logic           [    WIN_BATCHES-1:0] i_batch,
+    input  logic           [    WIN_BATCHES-1:0] i_next_batch,
     output logic                                 o_engine_valid,
     output bit_component_t [    WIN_ENGINES-1:0] o_engine_word,
     input  logic           [    WIN_ENGINES-1:0] i_engine_valid,
@@ -66,7 +66,32 @@ module yf_brd_win_hard
   end
 
   // ===========================================================================
-  // Batch select and transpose
+  // Batch select
+  // ===========================================================================
+  // As in the soft stages, every engine and column takes a registered copy of
+  // the select, loaded a beat early, so that no path runs from the trip
+  // register through the transpose to the engines. The copies carry keep so
+  // that synthesis does not join them back into one register.
+  logic [WIN_ENGINES-1:0][BRD_COLUMNS-1:0][WIN_BATCHES-1:0] batch;
+
+  for (genvar e = 0; e < WIN_ENGINES; e++) begin : g_select_engine
+    for (genvar c = 0; c < BRD_COLUMNS; c++) begin : g_select_column
+      (* keep *) logic [WIN_BATCHES-1:0] select_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_flush) begin
+          select_r <= '0;
+        end else if (i_beat) begin
+          select_r <= i_next_batch;
+        end
+      end
+
+      assign batch[e][c] = select_r;
+    end
+  end
+
+  // ===========================================================================
+  // Transpose
   // ===========================================================================
   always_comb begin
     o_engine_word = '0;
@@ -74,15 +99,15 @@ module yf_brd_win_hard
       for (int unsigned b = 0; b < WIN_BATCHES; b++) begin
         for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
           for (int unsigned i = 0; i < BRD_B; i++) begin
-            o_engine_word[e][BRD_B*c+i] |= i_batch[b] && front_r[c][BRD_B*i+WIN_BATCHES*b+e];
-            o_engine_word[e][HALF+BRD_B*c+i] |= i_batch[b] && back[c][BRD_B*(WIN_BATCHES*b+e)+i];
+            o_engine_word[e][BRD_B*c+i] |= batch[e][c][b] && front_r[c][BRD_B*i+WIN_BATCHES*b+e];
+            o_engine_word[e][HALF+BRD_B*c+i] |= batch[e][c][b] && back[c][BRD_B*(WIN_BATCHES*b+e)+i];
           end
         end
       end
     end
   end
 
-  assign o_engine_valid = (i_batch != '0);
+  assign o_engine_valid = (batch[0][0] != '0);
 
   // ===========================================================================
   // Result sets
@@ -168,7 +193,7 @@ module yf_brd_win_hard
   // ===========================================================================
 `ifndef SYNTHESIS
   a_batch_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_batch))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_next_batch))
   else $error("yf_brd_win_hard: two batches in one beat");
 
   for (genvar e = 0; e < WIN_ENGINES; e++) begin : g_round_trip

@@ -331,7 +331,7 @@ module yf_brd_win_lane
       .i_load(i_trip[S5][1]),
       .i_back(stage5_back),
       .i_front(stage5_front),
-      .i_batch(i_trip[S5][WIN_READ_TO_BATCH+WIN_BATCHES-1:WIN_READ_TO_BATCH]),
+      .i_next_batch(i_trip[S5][WIN_READ_TO_BATCH-1+:WIN_BATCHES]),
       .o_engine_valid(o_hard_valid[1]),
       .o_engine_word(o_hard_word[1]),
       .i_engine_valid(i_hard_valid[1]),
@@ -412,9 +412,13 @@ module yf_brd_win_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) next_r.pos == i_pos)
   else $error("yf_brd_win_lane: ring positions differ from those of the cycle before");
 
-  // A soft stage registers its batch select from the trip bit before it, which
+  // Every stage registers its batch select from the trip bit before it, which
   // gives the same select only while the trip moves one bit a beat.
-  for (genvar t = 0; t < SOFT_STAGES; t++) begin : g_trip_shift
+  logic [WIN_STAGES-1:0] stage_valid;
+
+  assign stage_valid = {o_hard_valid, o_soft_valid};
+
+  for (genvar t = 0; t < WIN_STAGES; t++) begin : g_trip_shift
     logic [WIN_BATCHES-1:0] trip_batch;
     logic [WIN_BATCHES-1:0] trip_next;
 
@@ -444,7 +448,7 @@ module yf_brd_win_lane
     else $error("yf_brd_win_lane: stage %0d trip off its one-beat shift", t + 1);
 
     a_batch_copy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_soft_valid[t] == (trip_batch != '0))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid[t] == (trip_batch != '0))
     else $error("yf_brd_win_lane: stage %0d batch select copy off the trip", t + 1);
   end
 `endif

@@ -110,7 +110,7 @@ module yf_brd_win_stage4
       .i_load(i_trip[WIN_LOAD]),
       .i_back(back),
       .i_front(i_front),
-      .i_batch(i_trip[WIN_READ_TO_BATCH+WIN_BATCHES-1:WIN_READ_TO_BATCH]),
+      .i_next_batch(i_trip[WIN_READ_TO_BATCH-1+:WIN_BATCHES]),
       .o_engine_valid(o_engine_valid),
       .o_engine_word(o_engine_word),
       .i_engine_valid(i_engine_valid),
