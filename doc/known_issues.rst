@@ -54,10 +54,14 @@ the same reason there.
        FIFO. The drop rule in staircase mode is checked at the top level by
        ``stc_rx_backpressure`` (532 drops, each followed by a flagged beat).
    * - Error injector in staircase mode
-     - ``inject_stc`` compares a staircase line with inversions at 1e-3
-       with the model bit for bit, but no test decodes an injected
-       staircase loopback, so the staircase receive counts under injection
-       are checked only on model-written lines.
+     - ``stc_inject_loopback`` loops a staircase line with inversions at
+       1e-3 back to the receiver. The transmitted line matches the injector
+       model (5,644 bits inverted), and the 1,448 host beats of its one lock
+       and three counter snapshots match the staircase receive model, with
+       the 239 beats of block 0 flagged and no unflagged beat in error
+       (``make coverage``). It runs 2.5 frames at one rate, and the
+       loopback LLRs are all of size 15, so the inner decoder sees hard
+       errors only.
    * - Injector gap distribution
      - The gaps between inversions of a lane are uniform over ``GAP_BASE``
        to ``GAP_BASE + 2^GAP_SPREAD - 1`` (interface section 7.7), not
@@ -171,18 +175,20 @@ the same reason there.
        weakness of the testbench or of the build.
    * - Coverage
      - ``make coverage`` is part of ``make check`` and fails below 90
-       percent of the lines or branches of ``yf_top``. Over its 27 runs it
-       reads 96.8 percent of lines and 97.5 percent of branches over 32 runs,
-       with ``yf_stc_enc`` at 79.6 percent of its lines, ``yf_txfrm`` at
-       84.0 and ``yf_stc_dec`` at 88.3 (``dv/tests/README.rst`` section
-       6.2). 9 of the 63 cover-point bins are not hit: the braided
-       correction of three errors, which the t=2 code cannot make, a flush
-       in beat 4 of a slot and in staircase egress slots 6 and 7, the
-       injector decades 1e-3 to 1e-5 and 1e-8, although ``inject`` writes
-       rates of 1e-3 and 1e-4, and a change to staircase mode while
-       unlocked (section 6.3). The bursts across a block row or a staircase block
-       boundary have no bin, and the refused bin of a hard decoder counts
-       every refusal, not only t+1 patterns.
+       percent of the lines or branches of ``yf_top``. Over its 33 runs on
+       ``b254ea3`` it reads 96.8 percent of lines and 97.5 percent of
+       branches, with ``yf_stc_enc`` at 79.6 percent of its lines,
+       ``yf_txfrm`` at 84.0 and ``yf_stc_dec`` at 88.3, and all 63
+       cover-point bins are hit (``make coverage``, ``dv/tests/README.rst``
+       sections 6.2 and 6.3). Two bins were removed, the braided correction
+       of three errors, which the t=2 code cannot make, and the staircase
+       egress slots 6 and 7, which its slot counter of six values never
+       takes. ``bch_hd_stc.refused`` still counts every refusal, because no
+       rule gives the distance of a refused t=3 word, and its t+1 patterns
+       are the planted ones of ``stc_rx_errors``. The burst bins count the
+       bursts of the line stimulus, one braided and two staircase, not what
+       the design does with them. The flush covergroup keeps a cross bin of
+       a braided flush in slot 5, which no run can hit.
    * - Engine enable fanout
      - The soft engines, the six stages of ``yf_ham_sd`` and the word delay
        of the t=3 decoders run on clocks gated by their load enables
@@ -232,10 +238,24 @@ the same reason there.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - Twenty-two units of ``make pnr`` have been laid out (``syn/README.rst``
+     - Twenty-three units of ``make pnr`` have been laid out (``syn/README.rst``
        section 9). The last run of every one of them meets every
        sign-off condition, ``yf_rxfrm_pilot`` included since its ``o_los``
-       leaves a register (+95.0 ps at WC). The units of section
+       leaves a register (+95.0 ps at WC), except ``yf_rxfrm_corr``. Its
+       layout meets setup at WC by 3.5 ps and hold at BC by 32.1 ps, but
+       its proof ended with no answer when its wall budget of 3,600 s ran
+       out (``make pnr-yf_rxfrm_corr``). ``yf_brd_win_stage4`` is not
+       among them either. Its layout misses setup at WC by 89.4 ps on a path of 14
+       cells from the input ``i_trip[3]`` to the output ``o_engine_word[903]``
+       with no register, where a unit alone keeps 0.2 of the period (348
+       ps). The batch bits of ``i_trip`` select the engine words of its hard
+       stage through logic alone (``make pnr-yf_brd_win_stage4
+       CORE_UTILIZATION=16``). Laid out alone, the soft stage of stage 3
+       needs a die of 684 um for its 81,949 pins, and its run stopped for
+       lack of memory in the clock tree stage, with a tree of 825 ps and
+       setup missed by 1,257.2 ps at an engine output. A layout of the soft
+       stages alone therefore does not measure them as they sit in the
+       lane. The units of section
        9.7 were not laid out, and the logic around the units (framer
        shell, lane shell, windows, decoders, top) is laid out by no run.
        ``make pnr`` as one target has not been run.
@@ -252,26 +272,33 @@ the same reason there.
        small window parts have trees shallower than that credit, by up to
        20.1 ps, which their hold slack covers.
    * - Mutants
-     - 73 live rows, 34 in control logic. In the run of ``make check`` of
-       the 2-core run of ``make check`` on ``e6e55d9`` 60 were killed, 11
-       proved equivalent and 2 waived (``make mutants``, 1,514 s, 2,095 s
-       of CPU time). The rows that a long top-level or decoder test killed
-       now name short tests of the regression lists, each seen to kill
-       them (``dv/tests/README.rst`` section 7.1). ``m052`` is killed by an
-       injected error that lands in the frame header on the fixed seed of
-       ``inject_short``. Rows prove equivalent on the mutated
+     - 81 live rows, 38 in control logic, of which 67 are killed, 13 proved
+       equivalent and 1 waived. The 2-core run of ``make check`` on
+       ``e6e55d9`` killed 60 of the first 73 rows, proved 11 and waived 2
+       (``make mutants``, 1,514 s, 2,095 s of CPU time). The rows ``m088``
+       to ``m095`` came later and were run alone with ``make mutants``,
+       which killed 7 in 5 to 27 s of CPU time each and proved ``m089``,
+       and ``m060``, waived before, was proved once the reads let an index
+       past the end of an array through. ``make check`` has not been run
+       with the 81 rows. The rows that a long top-level or decoder test
+       killed now name short tests of the regression lists, each seen to
+       kill them (``dv/tests/README.rst`` section 7.1). ``m052`` is killed
+       by an injected error that lands in the frame header on the fixed
+       seed of ``inject_short``. Rows prove equivalent on the mutated
        modules before anything is simulated, by netlist identity where
        both copies elaborate the same and otherwise by the Yosys
        equivalence flow. ``m067`` lies in a function of a package and is
        proved on a wrapper that calls it, and ``m013`` on a wrapper with
-       the parameters of both its instances. The two waived rows are ``m022``, whose register is always
-       loaded before it is read, and ``m060``, whose extra generate pass
-       assigns past the end of two vectors, which the equivalence flow
-       cannot read. ``m023``, ``m025``, ``m063`` and ``m068`` left the table
-       with their lines in the egress and window timing changes. ``m080``
-       writes ones into the spare staircase columns 510 and 511, which no
-       read uses, and is killed by the assertion that these columns are
-       written as zeros.
+       the parameters of both its instances. The waived row is ``m022``,
+       whose register is always loaded before it is read. ``m088`` hangs
+       the simulator at time 0 in the position check of a ring without
+       rows, and is killed only because the braided decoder testbench
+       checks the shape of every ring and exits the process at time 0.
+       ``m023``, ``m025``, ``m063`` and ``m068`` left the table with their
+       lines in the egress and window timing changes. ``m080`` writes ones
+       into the spare staircase columns 510 and 511, which no read uses,
+       and is killed by the assertion that these columns are written as
+       zeros.
    * - CI run time
      - ``make check`` through ``.ci/run`` on a clean clone of ``e6e55d9``
        with an empty ``HOME`` passed in 4,874 s on two cores (``taskset -c
@@ -302,13 +329,20 @@ the same reason there.
        when it passed 4 GB, and was stopped both times. ``yf_rxfrm``, the
        lane and the top have not been proved.
    * - Gate-level runs
-     - Only the synthesized ``yf_rxfrm`` and ``yf_stc_enc`` have run at
-       gate level (``make gatesim-unit``, passed from unknown values, with
-       every control output of the framer known in every cycle after
-       reset). The top was not synthesized, so the whole netlist has not
-       run, and the check after reset has not run on it. ``tb_top`` reads
-       seven internal nets of ``yf_top``, and the soft engine and BCH
-       testbenches read ``u_dut.LATENCY``, which a netlist need not keep.
+     - The whole netlist has not run. The largest run that passed took the
+       top netlist, its 16 ``yf_bch_hd_word``, ``yf_ham_sd`` and the 16
+       ``yf_bch_hd_stc`` as gates (2.15 million cells), with the 24
+       ``yf_siso``, both braided lanes and the rest of the staircase window
+       in RTL. It passed ``rx_clean_loopback`` from unknown values in 370 s
+       at 5.1 GB, with every control output of the top known after reset
+       (``make gatesim``, ``syn/README.rst`` section 6.4). The top run
+       with the lanes as gates (3.8 million cells) was killed twice when the
+       shared machine ran out of memory, and the whole netlist comes to
+       about 11.7 million cells. A gate-level build of ``tb_top`` leaves out
+       two underrun checks of ``regs`` and the row count that ``rx_counters``
+       needs, which then fails (``dv/tests/README.rst`` section 9). The soft
+       engine and BCH testbenches read ``u_dut.LATENCY``, which a netlist
+       need not keep.
    * - Stall proofs
      - The t=2 stall proof runs on GF(2^3), and the t=3 stall proof covers
        ``yf_bch_hd_t3`` only. The delay line and syndrome registers of

@@ -273,9 +273,11 @@ def verdict(results):
     outcomes = {result["outcome"] for result in results}
     if "build" in outcomes:
         return "no build", "the copy does not build"
-    # a simulator stopped by a signal (the kernel's out-of-memory killer) is no kill
+    # A simulator stopped by a signal (the kernel's out-of-memory killer) is no
+    # kill, and its shell reports that as 128 plus the signal number.
     crashed = [result for result in results
-               if result["outcome"] == "fail" and re.match(r"exit -\d", result["reason"])]
+               if result["outcome"] == "fail" and re.match(r"exit (-\d|129|1[3-5]\d)\b",
+                                                           result["reason"])]
     kills = [result for result in results if result["outcome"] == "fail"
              and result["phase"] in ("sim", "post") and result not in crashed]
     if kills:
@@ -400,9 +402,11 @@ class Mutant:
 # parameters of the parent's instances. The reader lowers the processes
 # itself. A second proc pass spends minutes in proc_dlatch on the window lane,
 # so it is left out, and equiv_make refuses a module that still holds a
-# process.
+# process. A constant index past the end of an array is let through, as the
+# simulator lets it through, so that a mutated loop bound that writes one
+# element too far can be read, and the write is dropped.
 EQUIVALENCE_READ = """\
-read_slang --unroll-limit=1000000 -D SYNTHESIS {blackboxes} {files} --top {module}
+read_slang --unroll-limit=1000000 -Wno-index-oob -D SYNTHESIS {blackboxes} {files} --top {module}
 hierarchy -top {module}
 flatten
 memory_collect
