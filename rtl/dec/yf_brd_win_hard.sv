@@ -29,7 +29,7 @@ module yf_brd_win_hard
     // result sets
     input  logic           [    WIN_BATCHES-1:0] i_capture,
     input  logic                                 i_capture_set,
-    input  logic                                 i_write_set,
+    input  logic                                 i_next_write_set,
     input  bit_block_t                           i_merge,
     output bit_block_t     [    BRD_COLUMNS-1:0] o_back_write,
     output bit_block_t     [    BRD_COLUMNS-1:0] o_front_write,
@@ -161,20 +161,34 @@ module yf_brd_win_hard
   // ===========================================================================
   // The merge column takes the word that the other hard stage wrote for the
   // slot before and replaces only the bits that this decode corrected.
+  // The set select reaches every write bit, so each row takes a registered
+  // copy of its own, loaded from the set of the next cycle.
+  logic [BRD_B-1:0] write_set;
+
+  for (genvar r = 0; r < BRD_B; r++) begin : g_set_row
+    (* keep *) logic set_r;
+
+    always_ff @(posedge i_clk) begin
+      set_r <= i_next_write_set;
+    end
+
+    assign write_set[r] = set_r;
+  end
+
   bit_block_t merge_mask;
 
   always_comb begin
     for (int unsigned r = 0; r < BRD_B; r++) begin
       for (int unsigned j = 0; j < BRD_B; j++) begin
-        merge_mask[MERGE_FRONT?BRD_B*j+r : BRD_B*r+j] = merge_mask_r[i_write_set][r][j];
+        merge_mask[MERGE_FRONT?BRD_B*j+r : BRD_B*r+j] = merge_mask_r[write_set[r]][r][j];
       end
     end
 
     for (int unsigned c = 0; c < BRD_COLUMNS; c++) begin
       for (int unsigned r = 0; r < BRD_B; r++) begin
         for (int unsigned j = 0; j < BRD_B; j++) begin
-          o_back_write[c][BRD_B*r+j]  = word_r[i_write_set][r][HALF+BRD_B*c+j];
-          o_front_write[c][BRD_B*j+r] = word_r[i_write_set][r][BRD_B*c+j];
+          o_back_write[c][BRD_B*r+j]  = word_r[write_set[r]][r][HALF+BRD_B*c+j];
+          o_front_write[c][BRD_B*j+r] = word_r[write_set[r]][r][BRD_B*c+j];
         end
       end
     end

@@ -45,11 +45,17 @@ module yf_brd_win_lane
   logic beat;
   logic [WIN_SLOT_BEATS-1:0] phase;
   logic write_set;
+  logic write_set_next;
 
-  assign beat      = i_time.beat;
-  assign phase     = i_time.phase;
+  assign beat = i_time.beat;
+  assign phase = i_time.phase;
   // every landing lag is odd, so writes take the set of the other parity
   assign write_set = !i_time.parity;
+
+  // The set flips when the next cycle starts a slot, which only a change of
+  // the phase to beat 0 shows, since a slot has at least four beats.
+  assign write_set_next = (!i_rst_n || i_time.flush) ? 1'b0 :
+                          (i_next.phase[0] && !phase[0]) ? !write_set : write_set;
 
   // ===========================================================================
   // Result words
@@ -200,7 +206,7 @@ module yf_brd_win_lane
         .i_capture(i_trip[t][CAPTURE+WIN_BATCHES-1:CAPTURE]),
         .i_capture_set     (|(i_trip_set[t][CAPTURE+WIN_BATCHES-1:CAPTURE] &
                               i_trip[t][CAPTURE+WIN_BATCHES-1:CAPTURE])),
-        .i_write_set(write_set),
+        .i_next_write_set(write_set_next),
         .o_back_write(soft_back_word[t]),
         .o_front_write(soft_front_word[t]),
         .o_sign_write(soft_sign_word[t]),
@@ -294,30 +300,30 @@ module yf_brd_win_lane
   logic       [WIN_HARD_STAGES-1:0][WIN_RESULT_SETS-1:0] hard_fail;
 
   yf_brd_win_stage4 u_stage4 (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_beat        (beat),
-      .i_flush       (i_time.flush),
-      .i_trip        (i_trip[S4]),
-      .i_trip_set    (i_trip_set[S4]),
-      .i_write_set   (write_set),
-      .i_llr         (convert_llr),
-      .i_back_ext    (convert_back),
-      .i_front_ext   (convert_front),
-      .i_front       (stage4_front),
-      .i_decision    (decision_entries),
-      .i_decision_pos(i_pos.decision_read),
-      .i_merge       (merge_word[0]),
-      .o_engine_valid(o_hard_valid[0]),
-      .o_engine_word (o_hard_word[0]),
-      .i_engine_valid(i_hard_valid[0]),
-      .i_engine_word (i_hard_word[0]),
-      .i_engine_mask (i_hard_mask[0]),
-      .i_engine_fail (i_hard_fail[0]),
-      .o_back_write  (hard_back_word[0]),
-      .o_sign_write  (stage4_sign_word),
-      .o_front_write (hard_front_word[0]),
-      .o_fail        (hard_fail[0])
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_beat          (beat),
+      .i_flush         (i_time.flush),
+      .i_trip          (i_trip[S4]),
+      .i_trip_set      (i_trip_set[S4]),
+      .i_next_write_set(write_set_next),
+      .i_llr           (convert_llr),
+      .i_back_ext      (convert_back),
+      .i_front_ext     (convert_front),
+      .i_front         (stage4_front),
+      .i_decision      (decision_entries),
+      .i_decision_pos  (i_pos.decision_read),
+      .i_merge         (merge_word[0]),
+      .o_engine_valid  (o_hard_valid[0]),
+      .o_engine_word   (o_hard_word[0]),
+      .i_engine_valid  (i_hard_valid[0]),
+      .i_engine_word   (i_hard_word[0]),
+      .i_engine_mask   (i_hard_mask[0]),
+      .i_engine_fail   (i_hard_fail[0]),
+      .o_back_write    (hard_back_word[0]),
+      .o_sign_write    (stage4_sign_word),
+      .o_front_write   (hard_front_word[0]),
+      .o_fail          (hard_fail[0])
   );
 
   yf_brd_win_hard #(
@@ -341,7 +347,7 @@ module yf_brd_win_lane
       .i_capture(i_trip[S5][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE]),
       .i_capture_set    (|(i_trip_set[S5][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE] &
                            i_trip[S5][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE])),
-      .i_write_set(write_set),
+      .i_next_write_set(write_set_next),
       .i_merge(merge_word[1]),
       .o_back_write(hard_back_word[1]),
       .o_front_write(hard_front_word[1]),
@@ -411,6 +417,17 @@ module yf_brd_win_lane
   a_next_pos :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) next_r.pos == i_pos)
   else $error("yf_brd_win_lane: ring positions differ from those of the cycle before");
+
+  // The stages register the result set from the set of the next cycle.
+  logic write_set_next_r;
+
+  always_ff @(posedge i_clk) begin
+    write_set_next_r <= write_set_next;
+  end
+
+  a_write_set_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_set_next_r == write_set)
+  else $error("yf_brd_win_lane: result set of the next cycle off the slot parity");
 
   // Every stage registers its batch select from the trip bit before it, which
   // gives the same select only while the trip moves one bit a beat.

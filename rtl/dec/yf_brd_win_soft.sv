@@ -30,7 +30,7 @@ module yf_brd_win_soft
     // result sets
     input  logic           [WIN_BATCHES-1:0] i_capture,
     input  logic                             i_capture_set,
-    input  logic                             i_write_set,
+    input  logic                             i_next_write_set,
     output ext_block_t     [BRD_COLUMNS-1:0] o_back_write,
     output ext_block_t     [BRD_COLUMNS-1:0] o_front_write,
     output bit_block_t     [BRD_COLUMNS-1:0] o_sign_write,
@@ -137,7 +137,17 @@ module yf_brd_win_soft
     end
   end
 
-  assign result = result_r[i_write_set];
+  // The set select reaches every result bit, so each row takes a registered
+  // copy of its own, loaded from the set of the next cycle.
+  for (genvar r = 0; r < BRD_B; r++) begin : g_set_row
+    (* keep *) logic set_r;
+
+    always_ff @(posedge i_clk) begin
+      set_r <= i_next_write_set;
+    end
+
+    assign result[r] = result_r[set_r][r];
+  end
 
   // back words take rows, front words columns
   always_comb begin

@@ -12,7 +12,7 @@ module yf_brd_win_stage4
     input  logic                                      i_flush,
     input  logic           [          WIN_TRIP_W-1:0] i_trip,
     input  logic           [          WIN_TRIP_W-1:0] i_trip_set,
-    input  logic                                      i_write_set,
+    input  logic                                      i_next_write_set,
     input  llr_block_t     [  WIN_FIRST_H_COLUMN-1:0] i_llr,
     input  ext_block_t     [  WIN_FIRST_H_COLUMN-1:0] i_back_ext,
     input  ext_block_t     [  WIN_FIRST_H_COLUMN-1:0] i_front_ext,
@@ -120,7 +120,7 @@ module yf_brd_win_stage4
       .i_capture(i_trip[WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE]),
       .i_capture_set    (|(i_trip_set[WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE] &
                            i_trip[WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE])),
-      .i_write_set(i_write_set),
+      .i_next_write_set(i_next_write_set),
       .i_merge(i_merge),
       .o_back_write(o_back_write),
       .o_front_write(o_front_write),
