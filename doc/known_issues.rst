@@ -241,7 +241,14 @@ the same reason there.
      - Twenty-two units of ``make pnr`` have been laid out (``syn/README.rst``
        section 9). The last run of every one of them meets every
        sign-off condition, ``yf_rxfrm_pilot`` included since its ``o_los``
-       leaves a register (+95.0 ps at WC). The units of section
+       leaves a register (+95.0 ps at WC). The banks and decode parts of
+       the staircase window stopped in global placement, out of the 8 GiB
+       address space of one run (``make pnr-yf_stc_win_banks`` and ``make
+       pnr-yf_stc_win_decode``). The banks part has 73,805 ports and 160
+       macros, and its macro placement foresaw about 139,600 wires too many
+       between the macros, so its routing is at risk as well. The decode
+       part holds its 16 word decoders and came to 806,799 cells after
+       synthesis. The units of section
        9.7 were not laid out, and the logic around the units (framer
        shell, lane shell, windows, decoders, top) is laid out by no run.
        ``make pnr`` as one target has not been run.
