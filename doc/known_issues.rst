@@ -248,7 +248,10 @@ the same reason there.
        macros, and its macro placement foresaw about 139,600 wires too many
        between the macros, so its routing is at risk as well. The decode
        part holds its 16 word decoders and came to 806,799 cells after
-       synthesis. The units of section
+       synthesis. The final part stopped in the same way in the clock tree
+       stage (``make pnr-yf_stc_win_final``), where its tree of 67,771
+       registers took 145,352 hold cells under the credit of the tree of
+       ``yf_regs`` and setup stood at -46.8 ps. The units of section
        9.7 were not laid out, and the logic around the units (framer
        shell, lane shell, windows, decoders, top) is laid out by no run.
        ``make pnr`` as one target has not been run.
