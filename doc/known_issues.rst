@@ -120,8 +120,14 @@ the same reason there.
        port times. Hold misses by 26.0 ps at the fast corner on the write data of a
        G macro, one gate behind a box output (``make
        synth-part-yf_brd_win_lane``, ``syn/README.rst`` section 7). The
-       layout estimate of the lane misses the clock by 29 ps on a port to
-       port path through the batch select of stage 4. ``yf_ingress`` meets
+       layout estimate of the lane missed the clock by 29 ps on a port to
+       port path through the batch select of stage 4. The hard stages now
+       register that select per engine and column, and every soft and hard
+       stage registers its result set select per row, and the layouts of
+       stage 4 and stage 5 meet setup with them (+25.2 and +206.7 ps at WC,
+       ``make pnr-yf_brd_win_stage4``, ``make
+       pnr-yf_brd_win_hard.stage5``). The lane was not synthesized again
+       after this change. ``yf_ingress`` meets
        the clock by 0.6 ps. The top run of ``570f8ab`` has a WNS of
        -805.0 ps on a path from the APB address through 27 gates of the
        register decode to the alarm counter, where its estimate meets the
@@ -252,37 +258,30 @@ the same reason there.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - Twenty-three units of ``make pnr`` have been laid out (``syn/README.rst``
-       section 9). The last run of every one of them meets every
-       sign-off condition, ``yf_rxfrm_pilot`` included since its ``o_los``
-       leaves a register (+95.0 ps at WC), except ``yf_rxfrm_corr``. Its
-       layout meets setup at WC by 3.5 ps and hold at BC by 32.1 ps, but
-       its proof ended with no answer when its wall budget of 3,600 s ran
-       out (``make pnr-yf_rxfrm_corr``). ``yf_brd_win_stage4`` is not
-       among them either. Its layout misses setup at WC by 89.4 ps on a path of 14
-       cells from the input ``i_trip[3]`` to the output ``o_engine_word[903]``
-       with no register, where a unit alone keeps 0.2 of the period (348
-       ps). The batch bits of ``i_trip`` select the engine words of its hard
-       stage through logic alone (``make pnr-yf_brd_win_stage4
-       CORE_UTILIZATION=16``). Laid out alone, the soft stage of stage 3
-       needs a die of 684 um for its 81,949 pins, and its run stopped for
-       lack of memory in the clock tree stage, with a tree of 825 ps and
-       setup missed by 1,257.2 ps at an engine output. A layout of the soft
-       stages alone therefore does not measure them as they sit in the
-       lane. The banks and decode parts of
-       the staircase window stopped in global placement, out of the 8 GiB
-       address space of one run (``make pnr-yf_stc_win_banks`` and ``make
-       pnr-yf_stc_win_decode``). The banks part has 73,805 ports and 160
-       macros, and its macro placement foresaw about 139,600 wires too many
-       between the macros, so its routing is at risk as well. The decode
-       part holds its 16 word decoders and came to 806,799 cells after
-       synthesis. The final part stopped in the same way in the clock tree
-       stage (``make pnr-yf_stc_win_final``), where its tree of 67,771
-       registers took 145,352 hold cells under the credit of the tree of
-       ``yf_regs`` and setup stood at -46.8 ps.       The units of section
-       9.7 were not laid out, and the logic around the units (framer
-       shell, lane shell, windows, decoders, top) is laid out by no run.
-       ``make pnr`` as one target has not been run.
+     - Twenty-four units and window parts of ``make pnr`` have been laid
+       out, and the last run of each meets every sign-off condition with
+       its routed netlist proved equal to its RTL, but for two
+       (``syn/README.rst`` sections 9.5 and 9.6). ``yf_rxfrm_corr`` meets
+       setup at WC by 3.5 ps and hold at BC by 32.1 ps, but its proof gave
+       no answer within its wall budget of 3,600 s (``make
+       pnr-yf_rxfrm_corr``). ``yf_brd_win_stage4`` meets setup by 25.2 ps
+       after its batch and result set selects were registered (it missed
+       by 89.4 ps and then 49.0 ps), and misses hold at BC by 0.2 ps on the
+       merge path from ``i_merge`` to ``o_front_write``, which passes the
+       stage by gates alone and must take twice the skew margin of the
+       minimum port delays (``make pnr-yf_brd_win_stage4
+       CORE_UTILIZATION=16``). Not laid out: the soft stages, whose 81,949
+       pins need a die of 684 um alone (stage 3 stopped for memory in the
+       clock tree stage, with a tree of 825 ps), ``yf_egress`` (stopped in
+       hold repair with the tree credit of ``yf_regs``, 21,010 endpoints
+       short by up to 238 ps), the bank array of a braided lane (146,549
+       ports exceed the pin positions of its die), and the banks, decode
+       and final parts of the staircase window (each stopped at the 8 GiB
+       address space of a run, in global placement or the clock tree
+       stage). The logic around the units (framer shell, lane shell,
+       windows, decoders, top) is laid out by no run, and ``make pnr`` as
+       one target has not been run. Parts this dominated by pins or port
+       delay credits are better laid out inside their parent.
    * - Minimum port delays of layout
      - The minimum port delays assume that the register beyond a port sits
        on a tree with the latency and skew of the unit's own tree. In the
