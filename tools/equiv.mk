@@ -42,7 +42,7 @@ EQUIV_MEMORY  ?= 9663676416
 # make synth, smallest first. A part that stands in the top as a box has its
 # own check.
 EQUIV_RUNS := yf_regs yf_bch_hd_word yf_bch_hd_stc yf_ingress yf_txfrm yf_brd_enc yf_stc_enc yf_egress \
-              yf_siso yf_rxfrm
+              yf_siso yf_rxfrm yf_brd_win_lane
 EQUIV_FILES_yf_siso        = $(SYNTH_SOURCE)/$(FILELIST)
 EQUIV_FILES_yf_bch_hd_word = $(SYNTH_SOURCE)/$(FILELIST)
 EQUIV_GATED_yf_siso        = 1
