@@ -299,14 +299,20 @@ the same reason there.
        netlists of ``yf_regs``, ``yf_bch_hd_word``, ``yf_bch_hd_stc``,
        ``yf_ingress``, ``yf_txfrm``, ``yf_brd_enc``, ``yf_stc_enc`` and
        ``yf_egress`` are proved equal to their RTL (``make equiv``,
-       ``syn/README.rst`` section 6.3). The
-       proofs of units with a clock gate run without the control rule, so
-       glitches and crossings there are unchecked, and the reference of
-       ``yf_rxfrm_lock`` holds an unknown
-       value, so its proof takes unknown values as don't care. The
-       synthesized ``yf_siso`` gave no verdict in 499 s, and again in 300 s
-       when it passed 4 GB, and was stopped both times. ``yf_rxfrm``, the
-       lane and the top have not been proved.
+       ``syn/README.rst`` section 6.3). ``yf_siso`` and the window lane are
+       proved by parts, each kept module alone and the shell with the kept
+       modules as boxes (``make equiv-yf_siso``, ``make
+       equiv-yf_brd_win_lane``). For ``yf_siso`` that is a netlist
+       synthesized again with its parts kept, so the flat netlist of ``make
+       synth-part-yf_siso`` is not proved. ``yf_rxfrm`` is not proved. Its
+       shell and five of its six parts are, but the proof of
+       ``yf_rxfrm_corr`` gave no verdict within 2,400 s (``make
+       equiv-yf_rxfrm``). The top has not been proved, because its netlist
+       holds every unit but the boxed parts flat. The proofs of units with
+       a clock gate run without the control rule, so glitches and
+       crossings there are unchecked, and the references of
+       ``yf_rxfrm_lock`` and ``yf_brd_win_stage4`` hold unknown values, so
+       their proofs take unknown values as don't care.
    * - Gate-level runs
      - Only the synthesized ``yf_rxfrm`` and ``yf_stc_enc`` have run at
        gate level (``make gatesim-unit``, passed from unknown values, with
