@@ -12,7 +12,11 @@ Known issues
 The following table lists every target that is not met or not measured,
 every test that is known to fail, and every weakness found so far. Each line
 gives the reason. Tests marked as known issues in ``dv/tests/*.list`` carry
-the same reason there.
+the same reason there. No test of release 1.0 is marked so, and none of the
+items below is a known data corruption, hang or missing feature. The one
+block row in error without a flag of the braided study is the error that
+interface section 9.5 names as beyond the flag, a wrong bit whose two
+components were both decoded into other codewords.
 
 .. list-table::
    :header-rows: 1
