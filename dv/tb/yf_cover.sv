@@ -426,10 +426,20 @@ module yf_cover_hard #(
     return REFUSED;
   endfunction
 
+  // A random start state can show any output before the first reset, so
+  // the count is checked only once a reset has been seen.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen = 1'b1;
+  end
+
   // input word from the output and the corrections
   always @(posedge i_clk) begin
     if (i_rst_n && i_valid) begin
-      if (!i_fail && int'(i_count) > T) begin
+      if (reset_seen && !i_fail && int'(i_count) > T) begin
         $error("%s: %0d corrections reported, t is %0d", NAME, i_count, T);
       end
       outcome_hits[outcome(i_fail, i_count, i_word ^ i_correct_mask)]++;
