@@ -130,8 +130,10 @@ components were both decoded into other codewords.
        stage registers its result set select per row, and the layouts of
        stage 4 and stage 5 meet setup with them (+25.2 and +206.7 ps at WC,
        ``make pnr-yf_brd_win_stage4``, ``make
-       pnr-yf_brd_win_hard.stage5``). The lane was not synthesized again
-       after this change. ``yf_ingress`` meets
+       pnr-yf_brd_win_hard.stage5``). Synthesized again with them, the
+       lane meets its layout estimate by 8 ps (``make
+       synth-part-yf_brd_win_lane``), and its kept modules were not timed
+       by OpenSTA again. ``yf_ingress`` meets
        the clock by 0.6 ps. The top run of ``570f8ab`` has a WNS of
        -805.0 ps on a path from the APB address through 27 gates of the
        register decode to the alarm counter, where its estimate meets the
@@ -306,8 +308,9 @@ components were both decoded into other codewords.
        to ``m095`` came later and were run alone with ``make mutants``,
        which killed 7 in 5 to 27 s of CPU time each and proved ``m089``,
        and ``m060``, waived before, was proved once the reads let an index
-       past the end of an array through. ``make check`` has not been run
-       with the 81 rows. The rows that a long top-level or decoder test
+       past the end of an array through. The 8-core run of ``make check`` on
+       ``47d9e27`` settled all 81 rows in 502 s with 1,744 s of CPU time
+       (``make mutants``). The rows that a long top-level or decoder test
        killed now name short tests of the regression lists, each seen to
        kill them (``dv/tests/README.rst`` section 7.1). ``m052`` is killed
        by an injected error that lands in the frame header on the fixed
@@ -332,9 +335,11 @@ components were both decoded into other codewords.
        0,1``), within the 100 minutes allowed, with 9,687 s of CPU time.
        Its longest chain is lint, the schedule check, the elaboration
        check, the proofs and the coverage build with its runs, one after
-       another in one lane (``dv/tests/README.rst`` section 7). On 8 cores, on ``b97623f``, it
-       passed in 1,606 s with 12,181 s of CPU time, within the 30 minutes
-       aimed at.
+       another in one lane (``dv/tests/README.rst`` section 7). On 8 cores
+       release 1.0 (``47d9e27``) passed in 1,349 s with 9,346 s of CPU
+       time, within the 30 minutes aimed at. The 2-core time was not
+       measured again on release 1.0, whose CPU time is the lower of the
+       two.
    * - Idle mode clock gates
      - A gate of the idle mode closes 64 cycles after its mode, reset and
        the stop of its direction have all ended. The 64 cycles are a margin
