@@ -355,7 +355,8 @@ components were both decoded into other codewords.
        ``syn/README.rst`` section 6.3). ``yf_siso`` and the window lane are
        proved by parts, each kept module alone and the shell with the kept
        modules as boxes (``make equiv-yf_siso``, ``make
-       equiv-yf_brd_win_lane``). For ``yf_siso`` that is a netlist
+       equiv-yf_brd_win_lane``, the lane on ``47d9e27`` with 16 GiB for
+       the checker of its two soft variants). For ``yf_siso`` that is a netlist
        synthesized again with its parts kept, so the flat netlist of ``make
        synth-part-yf_siso`` is not proved. ``yf_rxfrm`` is not proved. Its
        shell and five of its six parts are, but the proof of
