@@ -159,8 +159,6 @@ module yf_brd_win_hard
   // ===========================================================================
   // Write words
   // ===========================================================================
-  // The merge column takes the word that the other hard stage wrote for the
-  // slot before and replaces only the bits that this decode corrected.
   // The set select reaches every write bit, so each row takes a registered
   // copy of its own, loaded from the set of the next cycle.
   logic [BRD_B-1:0] write_set;
@@ -175,6 +173,8 @@ module yf_brd_win_hard
     assign write_set[r] = set_r;
   end
 
+  // The merge column takes the word that the other hard stage wrote for the
+  // slot before and replaces only the bits that this decode corrected.
   bit_block_t merge_mask;
 
   always_comb begin
