@@ -18,7 +18,8 @@ clock, so the block has no clock-domain crossings.
 
 Two modes share the ports. The braided mode uses two interleaved braided codes
 with extended BCH(256,239) components. The staircase mode uses a BCH(1022,990)
-staircase code over a Hamming(128,119) inner code. Section 11 lists what the
+staircase code over a Hamming(128,119) inner code. Two instances can carry
+one 800G braided stream as a pair (section 11). Section 12 lists what the
 current release does not implement.
 
 2. Ports
@@ -60,6 +61,8 @@ Port                        Dir    Width      Function
 ``o_line_tx_pilot``         out    128        line TX pilot symbol mask
 ``i_line_rx_valid``         in     1          line RX beat valid
 ``i_line_rx_llr``           in     5120       line RX LLRs, five bits each
+``o_gang_link``             out    3126       link to the partner of a pair (section 11)
+``i_gang_link``             in     3126       link from the partner, 0 without a pair
 ==========================  =====  =========  ===========================================
 
 2.2 Host streams
@@ -497,7 +500,7 @@ Offset   Name                         Access  Reset         Function
 
 Counter ``n`` has its low word at ``0x080 + 8*n`` and its high word, which
 holds bits 47:32 in bits 15:0, at ``0x084 + 8*n``. Section 7.6 describes the
-counters.
+counters.  The gang registers from 0x100 are given in section 11.8.
 
 7.2 CTRL
 --------
@@ -1054,9 +1057,321 @@ of an interval
 ``INJECT_RATE`` or ``INJECT_SEED`` write   taken at the next enable (section 7.7)
 while injecting
 Two decodes write one bit in one beat      later stage wins (section 9.7)
+Pair flush events from both instances in   one flush of both halves, ``FLUSH`` set
+one cycle                                  once (section 11.5)
+Partner reset while the pair is forming    the pair breaks, no frame is paired and
+                                           both decoders stay empty
+Pair state change in the cycle of the      the change wins, the pair does not lock
+frame start that would lock the pair       on that frame
+Lead beyond 32 beats in the cycle of a     one flush, ``FLUSH`` only, because the
+loss of lock                               loss removes the position of its line
+                                           in that cycle
+Soft reset of one direction of each        both directions of both instances stop
+instance in one cycle                      in the same cycle
 =========================================  ==========================================
 
-11. Not implemented
+11. 800G gang
+=============
+
+11.1 Pair and ports
+-------------------
+
+Two instances, a primary and a secondary, can carry one 800G braided stream
+as a pair. Half the bits of every component of either code travel on each
+line, so a line that is worse than its partner lowers the margin of both
+codes a little instead of failing one. The instances are joined by their gang
+ports, which are given in the following table. An instance whose
+``GANG.ENABLE`` is 0 ignores ``i_gang_link`` and behaves as in sections 1 to
+10, so a single instance ties ``i_gang_link`` to 0.
+
+=================  =====  =====  ====================================================
+Port               Dir    Width  Function
+=================  =====  =====  ====================================================
+``o_gang_link``    out    3126   ``gang_link_t`` to the partner, driven from registers
+``i_gang_link``    in     3126   ``gang_link_t`` from the partner, taken into registers
+=================  =====  =====  ====================================================
+
+The fields of ``gang_link_t`` are defined in ``yf_pkg``. Every field is
+registered at the sender and again at the receiver, so a field takes two
+cycles from one instance to the other, and an instance takes its own fields
+through two registers of the same kind. Both instances therefore see every
+field of both in the same cycle, two cycles after it was formed. This is
+called the pair view below, and every decision of the pair is made on it by
+the same logic in both instances.
+
+The companion top ``yf_gang_pair`` holds two ``yf_top`` (``u_primary`` and
+``u_secondary``) with their gang ports joined. Its ports are given in the
+following table. The two APB ports and interrupts are those of the two
+instances, which software configures one by one.
+
+=======================  =====  ======  =====================================================
+Port                     Dir    Width   Function
+=======================  =====  ======  =====================================================
+``i_clk``, ``i_rst_n``   in     1       clock, and the reset of both instances
+``i_rst_n_secondary``    in     1       reset of the secondary, ANDed with ``i_rst_n``
+``i_apb_*``, ``o_apb_*`` both   as 2.1  APB4 of the primary
+``i_apb2_*``, ``o_apb2_*`` both as 2.1  APB4 of the secondary
+``o_irq``, ``o_irq2``    out    1       interrupts of the primary and the secondary
+``i_tx_tvalid``          in     1       host TX stream valid
+``o_tx_tready``          out    1       AND of the two ``o_tx_tready``
+``i_tx_tdata``           in     2048    primary's host beat in bits 1023:0, secondary's above
+``o_rx_tvalid``          out    1       AND of the two ``o_rx_tvalid``
+``i_rx_tready``          in     1       host RX stream ready
+``o_rx_tdata``           out    2048    primary's host beat in bits 1023:0, secondary's above
+``o_rx_tuser``           out    2       fail flags of the primary (bit 0) and the secondary
+``o_line_tx_*``          out    as 2.1  line TX of the primary
+``o_line2_tx_*``         out    as 2.1  line TX of the secondary
+``i_line_rx_*``          in     as 2.1  line RX of the primary
+``i_line2_rx_*``         in     as 2.1  line RX of the secondary
+=======================  =====  ======  =====================================================
+
+``i_rst_n`` resets both instances and ``i_rst_n_secondary`` the secondary
+alone. ``yf_gang_pair`` gives each instance ``i_tx_tvalid`` only while the
+other instance is ready, and ``i_rx_tready`` only while the other instance
+has a beat, so neither instance takes or delivers a host beat alone. The
+two ``o_tx_tready`` are equal, and so are the two ``o_rx_tvalid``, except in
+the three cycles after the ``i_rst_n`` of either instance falls, and
+assertions check this.
+
+11.2 Pair state
+---------------
+
+Each instance forms the pair fields given in the following table from its
+own registers. All of them are 0 while its ``i_rst_n`` is low.
+
+=============  ======================================================
+Field          Value
+=============  ======================================================
+``present``    ``GANG.ENABLE``
+``primary``    ``GANG.PRIMARY``
+``braided``    ``CTRL.MODE`` is 0
+``tx``         ``CTRL.TX_ENABLE`` is 1 and ``CTRL.TX_SOFT_RESET`` is 0
+``rx``         ``CTRL.RX_ENABLE`` is 1 and ``CTRL.RX_SOFT_RESET`` is 0
+=============  ======================================================
+
+In the pair view the pair is formed while both instances have ``present``
+and ``braided`` set and different ``primary`` values. The pair transmit
+direction runs while the pair is formed and both have ``tx`` set, and the
+pair receive direction runs while the pair is formed and both have ``rx``
+set. Every change therefore acts on both instances in the same cycle, two
+cycles after it was written, and only in its own direction:
+
+- ``CTRL.TX_ENABLE`` or ``CTRL.TX_SOFT_RESET`` of either instance starts or
+  stops the transmit direction of both, and leaves both receive directions
+  running;
+- ``CTRL.RX_ENABLE`` or ``CTRL.RX_SOFT_RESET`` of either instance stops or
+  starts the receive direction of both, and leaves both transmit directions
+  running;
+- ``GANG.ENABLE``, ``GANG.PRIMARY`` and ``CTRL.MODE`` of either instance,
+  and the ``i_rst_n`` of either, break or form the pair, which stops or
+  starts both directions of both.
+
+While its ``GANG.ENABLE`` is 1 an instance runs only as a half of the pair.
+Its transmit direction runs exactly while the pair transmit direction runs,
+and its framer searches its own line only while its own ``rx`` field is set
+and the pair is formed. Without a formed pair, its line TX is therefore
+invalid, ``o_tx_tready`` is low, its receiver is unlocked and it delivers
+nothing. ``GANG_STATUS.FORMED`` is then 0 and the ``PARTNER`` cause of
+section 11.8 is set. A change of ``GANG.ENABLE`` stops both directions of the
+instance for at least one cycle, after which each direction starts by the
+rules of the new setting.
+
+11.3 Transmit
+-------------
+
+Both transmit directions start in the same cycle, the first cycle in which
+the pair transmit direction runs, and hold the same state in every cycle
+after it. They accept host beats in the same cycles and insert underrun
+beats at the same frame positions. A start, the code and the frames of
+each instance follow section 6 with its own half of the host stream.
+
+Each line beat keeps its own FAW, pad and pilots. Of its data bits, the
+exchanged groups are swapped with the partner's line beat of the same
+frame beat. Data group ``j`` (0 to 30) of a beat holds data bits ``32*j`` to
+``32*j+31``. In frame beat ``k`` the group is exchanged when ``k + j`` is odd,
+except for groups 0 to 25 of beat 0, which hold the FAW and the pad. These
+are exactly the FEC data bits of the odd block columns of both lanes
+(section 4.3: lane coded bit ``n`` with ``floor(n/16)`` odd), so the back
+row and the front columns of every component each put 64 bits on each line.
+Beat 0 exchanges groups 27 and 29, and later beats 15 or 16 groups in turn.
+The kept groups are delayed to meet the exchanged ones, so the line beats of
+frame beat ``k`` leave both instances in the same cycle, two cycles later
+than a single instance would send them. The error injector and the
+loopback act on each line after the exchange.
+
+In the pair the pad of every braided frame carries a frame counter. The
+counter is 0 in the first frame after a start and counts frames modulo
+2^16. Pad bit ``128 + 16*i + b`` (``i`` from 0 to 43) is bit ``b`` of the
+counter, so every bit is sent 44 times. The secondary sends the complement
+of the FAW of section 3.2 (``FAW_SECONDARY``), and the primary the FAW
+itself.
+
+11.4 Receive
+------------
+
+Each instance searches its own line for the FAW of its role, with the rules
+of sections 9.2 and 9.3. The search for the complement is the search of
+section 9.2 with every LLR negated. Swapped lines therefore leave both
+receivers unlocked, which ``STATUS.RX_LOCKED`` shows as 0 on both instances
+with ``GANG_STATUS.FORMED`` at 1. With the secondary's line on the primary's
+port and the reset value of ``ALIGN.FAW_TOLERANCE``, no receiver locks, because
+the FAW and its complement differ in all 128 bits.
+
+The framer reads the frame counter from the first beat of every frame. Bit
+``b`` is 1 when more than 22 of its 44 LLRs are negative.
+
+A locked line delivers its frame beats into a deskew buffer of 64 beats,
+whatever the pair does. In the pair view each line has a position, the
+counter of its last frame start and the number of beats it has delivered
+since, known from its first frame start after its lock. While both lines
+have a position, the lead of the primary's line over the secondary's is
+
+::
+
+   lead = 1190 * d + p_primary - p_secondary
+
+where ``p`` is the frame beat of the last beat delivered and ``d`` is the
+difference of the counters, primary minus secondary, as a 16-bit two's
+complement number. With ``d`` outside -1 to 1 the lead is beyond any limit
+and reads as the saturated value of its sign. The lead counts skew and
+differences in line valid together. Its limit S_MAX is 32 beats.
+
+The pair locks in the first cycle of the pair view in which the pair receive
+direction runs, both lines have a position, the lead is at most 32 beats in
+either direction, and the later line (the secondary when the lead is
+positive, the primary when it is negative, either at 0) delivers the first
+beat of a frame. That frame is the first frame of the pair, and both
+buffers are read from its beat 0. The buffers keep the beats of the earlier
+line, so this is the frame in which the second line locks when the lines are
+locked one after the other. A skew of a whole number of frames gives a
+counter difference and never locks.
+
+While the pair is locked, a beat leaves both buffers in the same cycle once
+both lines have delivered it. Each instance then sends its exchanged groups
+to the partner and delays its kept groups to meet the partner's, so its
+decoder takes frame beat ``k`` made of its own line's kept groups and the
+partner line's exchanged groups, which together are its own code. Both
+decoders take the same frame beat in the same cycle and advance together.
+The first frame of the pair starts each decoder with zero history, as a lock
+does in section 9.5, so every host beat of rows ``R0`` to ``R0+20`` is
+flagged on both halves.
+
+11.5 Pair flush
+---------------
+
+The events given in the following table, each in the pair view, flush the
+decoders, the egress and the deskew reads of both instances in the same
+cycle, and the pair searches again by the rule of section 11.4.
+
+============================================  ==========================
+Event                                         Cause set
+============================================  ==========================
+loss of lock or LOS on either line            ``FLUSH``
+relock of either line at another position     ``FLUSH``
+lead beyond 32 beats in either direction      ``LEAD`` and ``FLUSH``
+pair receive direction stops                  ``FLUSH``
+pair broken                                   ``FLUSH`` and ``PARTNER``
+============================================  ==========================
+
+A flush acts on the host output as in section 9.4. The ``LEAD`` cause is
+also set while the pair is not locked, whenever both lines have a position
+and the lead goes beyond 32 beats, and it is set again only after the lead
+has been back within the limit. The ``FLUSH`` cause is set only by a flush of
+a locked pair.
+
+A stop of the pair receive direction empties both output FIFOs in the same
+cycle, as a stop does in section 9.4. In the pair the beats that a FIFO held
+are added to ``CNT_FIFO_DROPS`` of its instance, one per cycle in the cycles
+after the stop, and set the ``FIFO_DROP`` cause. The ``i_rst_n`` of one
+instance empties its own FIFO at once, and its partner's two cycles later.
+
+11.6 Resets
+-----------
+
+The ``i_rst_n`` of one instance resets that instance as in section 8. Its
+pair fields are 0, so the partner sees the pair broken two cycles later and
+stops both directions, and the partner keeps its own configuration. The pair
+forms again only after software has set ``GANG.ENABLE`` and ``GANG.PRIMARY``
+of the reset instance again. Soft resets act by direction as section 11.2
+gives, and a soft reset of one direction of each instance in the same cycle
+stops both directions of both instances in the same cycle.
+
+11.7 Counters and alarms by line
+--------------------------------
+
+In the pair, ``CNT_CORRECTED_ONES`` and ``CNT_CORRECTED_ZEROS`` of an
+instance count the corrected bits of its own line: the even block columns
+of its own decoder and the odd block columns of its partner's, which the
+partner returns across the link. Each row pair of both decoders is counted
+two cycles after it leaves the decoders. The SD and SF alarms of section 9.8
+take these counts, so each describes its own line. ``CNT_UNCORRECTABLE`` and
+``CNT_FAILED_BEATS`` belong to the code and the host half of the instance.
+``CNT_RX_FRAMES``, ``CNT_LOCK_LOSSES``, ``STATUS.RX_LOCKED`` and the
+``RX_LOCK``, ``RX_LOCK_LOSS`` and ``RX_LOS`` causes describe its own line.
+
+11.8 Gang registers
+-------------------
+
+The gang registers are given in the following table. An access to an
+address from 0x100 to 0x1FF that the table does not list completes with
+``o_apb_pslverr`` high, as section 2.4 gives.
+
+=======  ======================  ======  ==========  ==========================================
+Offset   Name                    Access  Reset       Function
+=======  ======================  ======  ==========  ==========================================
+0x100    ``GANG``                RW      0x00000000  gang enable and role
+0x104    ``GANG_STATUS``         RO      0x00000000  pair state
+0x108    ``GANG_LEAD``           RO      0x00000000  lead of the primary's line, in beats
+0x110    ``GANG_INT_STATUS``     W1C     0x00000000  sticky gang interrupt causes
+0x114    ``GANG_INT_ENABLE``     RW      0x00000000  gang interrupt cause enables
+=======  ======================  ======  ==========  ==========================================
+
+The fields of ``GANG`` and ``GANG_STATUS`` are given in the following
+table. The status bits are those of the pair view.
+
+================  =====  ==============  ==============================================
+Register          Bits   Field           Function
+================  =====  ==============  ==============================================
+``GANG``          0      ``ENABLE``      the instance runs as half of a pair
+``GANG``          1      ``PRIMARY``     1 for the primary, 0 for the secondary
+``GANG_STATUS``   0      ``PARTNER``     the partner has ``GANG.ENABLE`` set
+``GANG_STATUS``   1      ``FORMED``      the pair is formed (section 11.2)
+``GANG_STATUS``   2      ``LOCKED``      the pair is locked (section 11.4)
+``GANG_STATUS``   3      ``LEAD_VALID``  both lines have a position
+``GANG_STATUS``   4      ``TX_RUN``      the pair transmit direction runs
+``GANG_STATUS``   5      ``RX_RUN``      the pair receive direction runs
+``GANG_LEAD``     15:0   ``LEAD``        lead of section 11.4, two's complement,
+                                         saturated at -32768 and 32767, while
+                                         ``LEAD_VALID`` is 1, else 0
+================  =====  ==============  ==============================================
+
+``GANG_INT_STATUS`` and ``GANG_INT_ENABLE`` share the cause bits given in
+the following table, with the rules of section 7.4. ``o_irq`` is high in
+every cycle in which either ``INT_STATUS`` and ``INT_ENABLE`` or
+``GANG_INT_STATUS`` and ``GANG_INT_ENABLE`` have a common bit set.
+
+=====  ============  =================================================================
+Bit    Cause         Event
+=====  ============  =================================================================
+0      ``PARTNER``   ``GANG.ENABLE`` is 1 and the pair is not formed, set when this
+                     begins
+1      ``LEAD``      the lead goes beyond 32 beats, or the counters differ (11.5)
+2      ``FLUSH``     a flush of the locked pair (section 11.5)
+3      ``LOCK``      the pair locks
+=====  ============  =================================================================
+
+11.9 Throughput and latency
+---------------------------
+
+The pair takes a line beat on both lines in every cycle and delivers a
+2048-bit host beat for every pair of host beats of section 9.6. The latency
+of a host beat is counted from the later of the two line beats that carry
+its first bit, and is that of section 9.6 plus at most 8 cycles for the pair
+view, the buffer and the exchange, so it stays within 512 cycles and is
+fixed for each host beat position of a frame while the lead is constant. A
+beat of the earlier line waits in the buffer for at most 32 more cycles.
+
+12. Not implemented
 ===================
 
 The release implements every section of this specification in both modes.

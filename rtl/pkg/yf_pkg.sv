@@ -165,7 +165,7 @@ package yf_pkg;
   localparam int unsigned COUNTER_W  = 48;
 
   localparam logic [31:0] ID_VALUE      = 32'h5946_4543;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0200;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0300;
 
   typedef enum logic [APB_ADDR_W-1:0] {
     REG_ID          = 12'h000,
@@ -295,5 +295,91 @@ package yf_pkg;
     logic [SD_THRESHOLD_W-1:0]   sd_clear;
     logic [SF_THRESHOLD_W-1:0]   sf_set;
   } monitor_config_t;
+
+  // ===========================================================================
+  // 800G gang
+  // ===========================================================================
+  // secondary line FAW, the complement of the primary's
+  localparam logic [FAW_W-1:0] FAW_SECONDARY = ~FAW;
+
+  // frame counter in the braided pad, repeated over pad bits 128 to 831
+  localparam int unsigned GANG_COUNT_W      = 16;
+  localparam int unsigned GANG_COUNT_COPIES = BRD_PAD_W / GANG_COUNT_W;  // 44
+
+  // exchanged data groups: odd groups of 32 data bits, 16 lane LLRs per lane
+  localparam int unsigned GANG_GROUP_W     = 32;
+  localparam int unsigned GANG_GROUPS      = DATA_PER_BEAT / GANG_GROUP_W;  // 31 per beat
+  localparam int unsigned GANG_SLOTS       = (GANG_GROUPS + 1) / 2;         // 16 exchanged at most
+  localparam int unsigned GANG_UNIT_W      = GANG_GROUP_W / BRD_LANES;      // 16 LLRs per lane
+  localparam int unsigned GANG_PAD_GROUPS  = (FAW_W + BRD_PAD_W) / GANG_GROUP_W;  // 26 in beat 0
+  localparam int unsigned GANG_TX_XCHG_W   = GANG_SLOTS * GANG_GROUP_W;     // 512 bits
+  localparam int unsigned GANG_RX_XCHG_W   = GANG_SLOTS * GANG_GROUP_W * LLR_W;  // 2560 bits
+
+  // deskew
+  localparam int unsigned GANG_LEAD_MAX    = 32;  // S_MAX, beats
+  localparam int unsigned GANG_DESKEW_BEATS = 64;
+  localparam int unsigned GANG_LEAD_W      = 16;  // GANG_LEAD.LEAD, two's complement
+
+  typedef logic [GANG_SLOTS-1:0][BRD_LANES-1:0][GANG_UNIT_W-1:0][LLR_W-1:0] gang_rx_xchg_t;
+  typedef logic [GANG_SLOTS-1:0][GANG_GROUP_W-1:0] gang_tx_xchg_t;
+
+  // Every field crosses between the instances through one register at the
+  // sender and one at the receiver, and an instance takes its own fields
+  // through two registers as well.
+  typedef struct packed {
+    // pair state, all 0 while the sender is in reset
+    logic                    present;   // GANG.ENABLE
+    logic                    primary;   // GANG.PRIMARY
+    logic                    braided;   // CTRL.MODE is braided
+    logic                    tx;        // TX_ENABLE and not TX_SOFT_RESET
+    logic                    rx;        // RX_ENABLE and not RX_SOFT_RESET
+    // transmit exchange
+    logic                    tx_valid;
+    gang_tx_xchg_t           tx_data;
+    // receive line events of the framer
+    logic                    line_beat;
+    logic                    line_first;
+    logic [GANG_COUNT_W-1:0] line_count;
+    logic                    line_locked;
+    logic                    line_flush;
+    // receive exchange
+    logic                    rx_valid;
+    gang_rx_xchg_t           rx_data;
+    // corrected bits of the odd block columns of a row pair
+    logic                    row_valid;
+    logic [ROW_COUNT_W-1:0]  row_ones;
+    logic [ROW_COUNT_W-1:0]  row_zeros;
+  } gang_link_t;
+
+  // gang registers, decoded by yf_gang from GANG_BASE
+  localparam logic [APB_ADDR_W-1:0] GANG_BASE   = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] GANG_WINDOW = 12'h0FF;  // 0x100 to 0x1FF
+
+  typedef enum logic [APB_ADDR_W-1:0] {
+    REG_GANG            = 12'h100,
+    REG_GANG_STATUS     = 12'h104,
+    REG_GANG_LEAD       = 12'h108,
+    REG_GANG_INT_STATUS = 12'h110,
+    REG_GANG_INT_ENABLE = 12'h114
+  } gang_reg_addr_e;
+
+  // GANG fields
+  localparam int unsigned GANG_ENABLE  = 0;
+  localparam int unsigned GANG_PRIMARY = 1;
+
+  // GANG_STATUS fields
+  localparam int unsigned GANG_STATUS_PARTNER    = 0;
+  localparam int unsigned GANG_STATUS_FORMED     = 1;
+  localparam int unsigned GANG_STATUS_LOCKED     = 2;
+  localparam int unsigned GANG_STATUS_LEAD_VALID = 3;
+  localparam int unsigned GANG_STATUS_TX_RUN     = 4;
+  localparam int unsigned GANG_STATUS_RX_RUN     = 5;
+
+  // GANG_INT_STATUS causes
+  localparam int unsigned GANG_INT_CAUSES  = 4;
+  localparam int unsigned GANG_INT_PARTNER = 0;
+  localparam int unsigned GANG_INT_LEAD    = 1;
+  localparam int unsigned GANG_INT_FLUSH   = 2;
+  localparam int unsigned GANG_INT_LOCK    = 3;
 
 endpackage
