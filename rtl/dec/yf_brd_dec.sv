@@ -19,7 +19,9 @@ module yf_brd_dec
     output logic                                              o_row_fail,
     output logic          [ ROW_COUNT_W-1:0]                  o_row_ones,
     output logic          [ ROW_COUNT_W-1:0]                  o_row_zeros,
-    output logic          [SLOT_COUNT_W-1:0]                  o_row_uncorrectable
+    output logic          [SLOT_COUNT_W-1:0]                  o_row_uncorrectable,
+    output logic          [ ROW_COUNT_W-1:0]                  o_row_ones_odd,
+    output logic          [ ROW_COUNT_W-1:0]                  o_row_zeros_odd
 );
 
   // ===========================================================================
@@ -75,7 +77,9 @@ module yf_brd_dec
       .o_row_fail         (o_row_fail),
       .o_row_ones         (o_row_ones),
       .o_row_zeros        (o_row_zeros),
-      .o_row_uncorrectable(o_row_uncorrectable)
+      .o_row_uncorrectable(o_row_uncorrectable),
+      .o_row_ones_odd     (o_row_ones_odd),
+      .o_row_zeros_odd    (o_row_zeros_odd)
   );
 
   // ===========================================================================

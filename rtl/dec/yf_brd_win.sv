@@ -36,7 +36,9 @@ module yf_brd_win
     output logic o_row_fail,
     output logic [ROW_COUNT_W-1:0] o_row_ones,
     output logic [ROW_COUNT_W-1:0] o_row_zeros,
-    output logic [SLOT_COUNT_W-1:0] o_row_uncorrectable
+    output logic [SLOT_COUNT_W-1:0] o_row_uncorrectable,
+    output logic [ROW_COUNT_W-1:0] o_row_ones_odd,
+    output logic [ROW_COUNT_W-1:0] o_row_zeros_odd
 );
 
   localparam int unsigned SUMS = 4;
@@ -343,17 +345,26 @@ module yf_brd_win
   logic [ ROW_COUNT_W-1:0] ones_total;
   logic [ ROW_COUNT_W-1:0] zeros_total;
   logic [SLOT_COUNT_W-1:0] check_total;
+  logic [ ROW_COUNT_W-1:0] ones_odd_total;
+  logic [ ROW_COUNT_W-1:0] zeros_odd_total;
 
   assign hand_over = egress_r[3];
 
+  // sums SUMS/2 and up hold the odd block columns
   always_comb begin
-    ones_total  = '0;
-    zeros_total = '0;
-    check_total = '0;
+    ones_total      = '0;
+    zeros_total     = '0;
+    check_total     = '0;
+    ones_odd_total  = '0;
+    zeros_odd_total = '0;
     for (int unsigned l = 0; l < BRD_LANES; l++) begin
       for (int unsigned k = 0; k < SUMS; k++) begin
         ones_total += ROW_COUNT_W'(lane_ones[l][k]);
         zeros_total += ROW_COUNT_W'(lane_zeros[l][k]);
+      end
+      for (int unsigned k = SUMS / 2; k < SUMS; k++) begin
+        ones_odd_total += ROW_COUNT_W'(lane_ones[l][k]);
+        zeros_odd_total += ROW_COUNT_W'(lane_zeros[l][k]);
       end
       check_total += SLOT_COUNT_W'(lane_check_count[l]);
     end
@@ -375,6 +386,8 @@ module yf_brd_win
       o_row_ones          <= ones_total;
       o_row_zeros         <= zeros_total;
       o_row_uncorrectable <= check_total;
+      o_row_ones_odd      <= ones_odd_total;
+      o_row_zeros_odd     <= zeros_odd_total;
     end
   end
 

@@ -211,16 +211,27 @@ module yf_brd_win_final
   // ===========================================================================
   // Sums
   // ===========================================================================
+  localparam int unsigned GROUPS_PER_COLUMN = WIN_BLOCK / GROUP_W;  // 4
+  localparam int unsigned COLUMNS_PER_SUM = GROUPS_PER_SUM / GROUPS_PER_COLUMN;  // 2
+
   logic [         SUMS-1:0][SUM_COUNT_W-1:0] ones_sum;
   logic [         SUMS-1:0][SUM_COUNT_W-1:0] zeros_sum;
   logic [CHECK_COUNT_W-1:0]                  check_count;
+
+  // Sums 0 and 1 take the even block columns and sums 2 and 3 the odd ones,
+  // because a gang returns the odd columns to the line that carried them.
+  function automatic int unsigned sum_of_group(input int unsigned g);
+    int unsigned column;
+    column = g / GROUPS_PER_COLUMN;
+    return (column % 2) * (SUMS / 2) + (column / 2) / COLUMNS_PER_SUM;
+  endfunction
 
   always_comb begin
     ones_sum  = '0;
     zeros_sum = '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      ones_sum[g/GROUPS_PER_SUM] += SUM_COUNT_W'(ones_group_r[g]);
-      zeros_sum[g/GROUPS_PER_SUM] += SUM_COUNT_W'(zeros_group_r[g]);
+      ones_sum[sum_of_group(g)] += SUM_COUNT_W'(ones_group_r[g]);
+      zeros_sum[sum_of_group(g)] += SUM_COUNT_W'(zeros_group_r[g]);
     end
     check_count = '0;
     for (int unsigned r = 0; r < BRD_B; r++) begin
