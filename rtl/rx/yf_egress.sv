@@ -9,6 +9,7 @@ module yf_egress
     input  logic                 i_rst_n,
     input  logic                 i_run,
     input  logic                 i_flush,
+    input  logic                 i_count_clear,
     input  logic                 i_row_valid,
     input  logic                 i_row_first,
     input  brd_row_info_t        i_row_info,
@@ -114,7 +115,15 @@ module yf_egress
   // ===========================================================================
   // Output FIFO
   // ===========================================================================
-  yf_egress_fifo u_fifo (
+  localparam int unsigned FIFO_DEPTH = 64;
+  localparam int unsigned HELD_W = $clog2(FIFO_DEPTH + 1);
+
+  logic              fifo_drop_event;
+  logic [HELD_W-1:0] fifo_held;
+
+  yf_egress_fifo #(
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_run              (i_run),
@@ -125,9 +134,34 @@ module yf_egress
       .i_rx_tready        (i_rx_tready),
       .o_rx_tdata         (o_rx_tdata),
       .o_rx_tuser         (o_rx_tuser),
-      .o_drop_event       (o_drop_event),
-      .o_failed_beat_event(o_failed_beat_event)
+      .o_drop_event       (fifo_drop_event),
+      .o_failed_beat_event(o_failed_beat_event),
+      .o_held             (fifo_held)
   );
+
+  // ===========================================================================
+  // Drops of a stop
+  // ===========================================================================
+  // With i_count_clear the beats that a stop empties from the FIFO are counted
+  // as drops, one per cycle from the cycle after the stop. The FIFO holds no
+  // beat in the later cycles of a stop, so its level is added in every
+  // stopped cycle and no edge of i_run is needed. A drop of a full FIFO in the
+  // same cycle holds the count back by one cycle.
+  logic [HELD_W:0] stop_drops_r;
+  logic            stop_drop;
+
+  assign stop_drop = (stop_drops_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_drops_r <= '0;
+    end else begin
+      stop_drops_r <= stop_drops_r - (HELD_W + 1)'(stop_drop && !fifo_drop_event)
+          + ((!i_run && i_count_clear) ? (HELD_W + 1)'(fifo_held) : '0);
+    end
+  end
+
+  assign o_drop_event = fifo_drop_event || stop_drop;
 
   // ===========================================================================
   // Assertions
@@ -150,6 +184,11 @@ module yf_egress
   a_one_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(brd_valid && stc_valid))
   else $error("yf_egress: braided and staircase host beats in one cycle");
+
+  a_stop_drops_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stop_drops_r <= (HELD_W + 1)'(2 * FIFO_DEPTH))
+  else $error("yf_egress: drops of a stop past their count");
 
   a_tuser_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_tvalid |-> !$isunknown(o_rx_tuser))

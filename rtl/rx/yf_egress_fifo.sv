@@ -8,7 +8,8 @@ module yf_egress_fifo
     parameter int unsigned            DATA_W       = BEAT_W,
     parameter int unsigned            DEPTH        = 64,
     parameter int unsigned            COLUMN_W     = 64,
-    parameter yf_ram_pkg::ram_shape_e COLUMN_SHAPE = yf_ram_pkg::FAKEREGFILE_64X64
+    parameter yf_ram_pkg::ram_shape_e COLUMN_SHAPE = yf_ram_pkg::FAKEREGFILE_64X64,
+    localparam int unsigned           HELD_W       = $clog2(DEPTH + 1)
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
@@ -21,7 +22,8 @@ module yf_egress_fifo
     output logic [DATA_W-1:0] o_rx_tdata,
     output logic              o_rx_tuser,
     output logic              o_drop_event,
-    output logic              o_failed_beat_event
+    output logic              o_failed_beat_event,
+    output logic [HELD_W-1:0] o_held
 );
 
   // ===========================================================================
@@ -166,6 +168,9 @@ module yf_egress_fifo
       drop_pending_r <= drop_pending_nxt;
     end
   end
+
+  // beats left at the end of the cycle, which a stop discards
+  assign o_held = count_nxt;
 
   // ===========================================================================
   // Port registers

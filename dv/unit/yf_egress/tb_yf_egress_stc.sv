@@ -41,6 +41,7 @@ module tb_yf_egress_stc;
       .i_rst_n            (rst_n),
       .i_run              (run),
       .i_flush            (flush),
+      .i_count_clear      (1'b0),
       .i_row_valid        (1'b0),
       .i_row_first        (1'b0),
       .i_row_info         ('0),
