@@ -16,7 +16,17 @@ module yf_txfrm
     input  inject_config_t   i_inject,
     output logic             o_line_tx_valid,
     output beat_t            o_line_tx_data,
-    output symbol_mask_t     o_line_tx_pilot
+    output symbol_mask_t     o_line_tx_pilot,
+    // gang
+    input  logic             i_gang,
+    input  logic             i_secondary,
+    output logic             o_gang_valid,
+    output logic             o_gang_first,
+    output logic             o_gang_odd,
+    output beat_t            o_gang_line,
+    input  logic             i_gang_valid,
+    input  logic             i_gang_first,
+    input  beat_t            i_gang_line
 );
 
   // ===========================================================================
@@ -206,6 +216,19 @@ module yf_txfrm
   assign o_coded_ready = ready_r;
 
   // ===========================================================================
+  // Gang frame counter
+  // ===========================================================================
+  logic [GANG_COUNT_W-1:0] frame_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      frame_count_r <= '0;
+    end else if (emit_r && last_beat_r) begin
+      frame_count_r <= frame_count_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Lane buffers
   // ===========================================================================
   logic             [BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_bits;
@@ -264,7 +287,14 @@ module yf_txfrm
   logic  [DATA_PER_BEAT-1:0] data_bits;
   logic  [DATA_PER_BEAT-1:0] brd_bits;
   logic  [DATA_PER_BEAT-1:0] stc_bits;
+  logic  [        FAW_W-1:0] faw;
+  logic  [    BRD_PAD_W-1:0] pad;
   beat_t                     line_bits;
+
+  // In a gang the secondary sends the complement FAW and every braided pad
+  // carries the frame counter, repeated.
+  assign faw = (i_gang && i_secondary) ? FAW_SECONDARY : FAW;
+  assign pad = i_gang ? {GANG_COUNT_COPIES{frame_count_r}} : '0;
 
   // Braided lanes swap on odd bit pairs, so each lane gets half of the sign
   // bits. Staircase FEC data follows the FAW directly.
@@ -275,13 +305,13 @@ module yf_txfrm
     end
 
     if (first_beat_r) begin
-      brd_bits[FAW_W-1:0]             = FAW;
-      brd_bits[FEC_FIRST_BIT-1:FAW_W] = '0;
+      brd_bits[FAW_W-1:0]             = faw;
+      brd_bits[FEC_FIRST_BIT-1:FAW_W] = pad;
       for (int f = 0; f < BRD_FIRST_FEC_W; f++) begin
         brd_bits[FEC_FIRST_BIT+f] = lane_bits[(f^(f/2))%2][f/2];
       end
 
-      stc_bits[FAW_W-1:0] = FAW;
+      stc_bits[FAW_W-1:0] = faw;
       for (int f = 0; f < STC_FIRST_FEC_W; f++) begin
         stc_bits[FAW_W+f] = lane_bits[(f/UNIT_W)%BRD_LANES][UNIT_W*(f/STC_UNIT_W)+f%UNIT_W];
       end
@@ -310,18 +340,32 @@ module yf_txfrm
   // Outputs
   // ===========================================================================
   logic  line_valid_nxt;
+  logic  send_valid;
+  logic  send_first;
+  beat_t send_line;
   beat_t line_sent;
 
   assign line_valid_nxt = i_run && emit_r;
+
+  // A gang takes the beat out before the injector and returns it after the
+  // exchange with the partner, two cycles later.
+  assign o_gang_valid = line_valid_nxt;
+  assign o_gang_first = first_beat_r;
+  assign o_gang_odd   = beat_r[0];
+  assign o_gang_line  = line_bits;
+
+  assign send_valid = i_gang ? i_gang_valid && i_run : line_valid_nxt;
+  assign send_first = i_gang ? i_gang_first : first_beat_r;
+  assign send_line  = i_gang ? i_gang_line : line_bits;
 
   yf_txfrm_inject u_inject (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_run       (i_run),
       .i_config    (i_inject),
-      .i_beat      (line_valid_nxt),
-      .i_first_beat(first_beat_r),
-      .i_line      (line_bits),
+      .i_beat      (send_valid),
+      .i_first_beat(send_first),
+      .i_line      (send_line),
       .o_line      (line_sent)
   );
 
@@ -330,13 +374,13 @@ module yf_txfrm
       o_line_tx_valid <= 1'b0;
       o_line_tx_pilot <= '0;
     end else begin
-      o_line_tx_valid <= line_valid_nxt;
-      o_line_tx_pilot <= line_valid_nxt ? PILOT_MASK : '0;
+      o_line_tx_valid <= send_valid;
+      o_line_tx_pilot <= send_valid ? PILOT_MASK : '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_line_tx_data <= line_valid_nxt ? line_sent : '0;
+    o_line_tx_data <= send_valid ? line_sent : '0;
   end
 
   // ===========================================================================
@@ -381,6 +425,14 @@ module yf_txfrm
       i_run
   ) && i_run |-> i_mode == mode_r)
   else $error("yf_txfrm: mode changed while running");
+
+  a_gang_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_run
+  ) && i_run |-> $stable(
+      {i_gang, i_secondary}
+  ))
+  else $error("yf_txfrm: gang setting changed while running");
 
   a_first_in_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
