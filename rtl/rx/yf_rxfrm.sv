@@ -27,7 +27,11 @@ module yf_rxfrm
     output logic                                                   o_los,
     output logic                                                   o_lock_event,
     output logic                                                   o_lock_loss_event,
-    output logic                                                   o_frame_event
+    output logic                                                   o_frame_event,
+    // gang
+    input  logic                                                   i_gang,
+    input  logic                                                   i_secondary,
+    output logic          [GANG_COUNT_W-1:0]                       o_frame_count
 );
 
   // ===========================================================================
@@ -175,6 +179,26 @@ module yf_rxfrm
     assign in_sign[i] = in_llr_r[i][LLR_W-1];
   end
 
+  // Gang secondary
+  // The complement FAW is searched as the FAW on negated LLRs. A negated LLR
+  // is negative where the LLR is positive, and non-positive where the LLR is
+  // not negative, so the two correlator inputs swap and invert. The select
+  // is static while the direction runs.
+  logic              negate_r;
+  logic [BEAT_W-1:0] corr_sign;
+  logic [BEAT_W-1:0] corr_nonpositive;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      negate_r <= 1'b0;
+    end else begin
+      negate_r <= i_gang && i_secondary;
+    end
+  end
+
+  assign corr_sign        = negate_r ? ~in_nonpositive_r : in_sign;
+  assign corr_nonpositive = negate_r ? ~in_sign : in_nonpositive_r;
+
   // ===========================================================================
   // FAW search and lock
   // ===========================================================================
@@ -195,8 +219,8 @@ module yf_rxfrm
       .i_rst_n      (i_rst_n),
       .i_clear      (restart),
       .i_valid      (in_valid_r),
-      .i_sign       (in_sign),
-      .i_nonpositive(in_nonpositive_r),
+      .i_sign       (corr_sign),
+      .i_nonpositive(corr_nonpositive),
       .i_tolerance  (tolerance_r),
       .o_valid      (match_valid),
       .o_match      (match)
@@ -396,6 +420,61 @@ module yf_rxfrm
   end
 
   // ===========================================================================
+  // Gang frame counter
+  // ===========================================================================
+  // Every bit of the counter is sent in 44 pad positions and read by majority.
+  // The count is split over the lane split register, in four parts of 11
+  // LLRs, and the output register.
+  localparam int unsigned COUNT_PARTS = 4;
+  localparam int unsigned PART_COPIES = GANG_COUNT_COPIES / COUNT_PARTS;  // 11
+  localparam int unsigned PART_W = $clog2(PART_COPIES + 1);
+  localparam int unsigned VOTE_W = $clog2(GANG_COUNT_COPIES + 1);
+  localparam logic [VOTE_W-1:0] VOTE_HALF = VOTE_W'(GANG_COUNT_COPIES / 2);  // 22
+
+  logic [GANG_COUNT_W-1:0][COUNT_PARTS-1:0][PART_COPIES-1:0] pad_negative;
+  logic [GANG_COUNT_W-1:0][COUNT_PARTS-1:0][     PART_W-1:0] vote_part_r;
+  logic [GANG_COUNT_W-1:0][     VOTE_W-1:0]                  vote;
+
+  for (genvar b = 0; b < GANG_COUNT_W; b++) begin : g_count_bit
+    for (genvar p = 0; p < COUNT_PARTS; p++) begin : g_part
+      for (genvar c = 0; c < PART_COPIES; c++) begin : g_copy
+        localparam int unsigned PAD_LINE =
+            data_line(FAW_W + GANG_COUNT_W * (PART_COPIES * p + c) + b);
+        assign pad_negative[b][p][c] = aligned[PAD_LINE][LLR_W-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (slot_3_r.first) begin
+      for (int b = 0; b < GANG_COUNT_W; b++) begin
+        for (int p = 0; p < COUNT_PARTS; p++) begin
+          vote_part_r[b][p] <= PART_W'($countones(pad_negative[b][p]));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < GANG_COUNT_W; b++) begin
+      vote[b] = '0;
+      for (int p = 0; p < COUNT_PARTS; p++) begin
+        vote[b] += VOTE_W'(vote_part_r[b][p]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_frame_count <= '0;
+    end else if (slot_4_r.first) begin
+      for (int b = 0; b < GANG_COUNT_W; b++) begin
+        o_frame_count[b] <= (vote[b] > VOTE_HALF);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Codeword gearbox
   // ===========================================================================
   logic [DATA_PER_BEAT-1:0][LLR_W-1:0] data_llr;
@@ -489,6 +568,10 @@ module yf_rxfrm
       beats_since_first_r <= frame_first ? 1 : beats_since_first_r + 1'b1;
       seen_first_r        <= 1'b1;
     end
+  end
+
+  if (COUNT_PARTS * PART_COPIES != GANG_COUNT_COPIES) begin : g_count_parts
+    $error("yf_rxfrm: counter copies do not split into whole parts");
   end
 
   a_beat_locked :

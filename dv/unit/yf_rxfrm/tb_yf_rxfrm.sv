@@ -68,7 +68,9 @@ module tb_yf_rxfrm;
       .o_los            (los),
       .o_lock_event     (lock_event),
       .o_lock_loss_event(lock_loss_event),
-      .o_frame_event    (frame_event)
+      .o_frame_event    (frame_event),
+      .i_gang           (1'b0),
+      .i_secondary      (1'b0)
   );
 
   // ===========================================================================
