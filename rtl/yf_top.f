@@ -16,4 +16,7 @@
 -F rx/yf_rxfrm.f
 -F rx/yf_egress.f
 top/yf_idle_gate.sv
+top/yf_gang_regs.sv
+top/yf_gang_rx.sv
+top/yf_gang.sv
 top/yf_top.sv

@@ -72,7 +72,9 @@ module tb_top;
       .o_line_tx_data (line_tx_data),
       .o_line_tx_pilot(line_tx_pilot),
       .i_line_rx_valid(line_rx_valid),
-      .i_line_rx_llr  (line_rx_llr)
+      .i_line_rx_llr  (line_rx_llr),
+      .o_gang_link    (),
+      .i_gang_link    ('0)
   );
 
   // ===========================================================================

@@ -39,7 +39,11 @@ module yf_top
 
     // line RX
     input logic      i_line_rx_valid,
-    input llr_beat_t i_line_rx_llr
+    input llr_beat_t i_line_rx_llr,
+
+    // gang partner
+    output gang_link_t o_gang_link,
+    input  gang_link_t i_gang_link
 );
 
   // ===========================================================================
@@ -47,10 +51,21 @@ module yf_top
   // ===========================================================================
   config_t                                                    config_q;
   inject_config_t                                             inject_config;
+  logic           [      APB_DATA_W-1:0]                      regs_prdata;
+  logic                                                       regs_pslverr;
+  logic                                                       regs_irq;
+  logic                                                       regs_tx_run;
+  logic                                                       regs_rx_run;
   logic                                                       tx_run;
   logic                                                       tx_underrun;
+  logic                                                       rx_line_run;
   logic                                                       rx_run;
 
+  logic                                                       line_beat;
+  logic                                                       line_first;
+  brd_lane_llr_t                                              line_llr;
+  logic           [    GANG_COUNT_W-1:0]                      line_count;
+  logic                                                       line_flush;
   logic                                                       frame_beat;
   logic                                                       frame_beat_first;
   brd_lane_llr_t                                              lane_llr;
@@ -67,7 +82,13 @@ module yf_top
   logic                                                       row_fail;
   logic           [     ROW_COUNT_W-1:0]                      row_ones;
   logic           [     ROW_COUNT_W-1:0]                      row_zeros;
+  logic           [     ROW_COUNT_W-1:0]                      row_ones_odd;
+  logic           [     ROW_COUNT_W-1:0]                      row_zeros_odd;
   logic           [    SLOT_COUNT_W-1:0]                      row_uncorrectable;
+  logic                                                       count_valid;
+  logic           [     ROW_COUNT_W-1:0]                      count_ones;
+  logic           [     ROW_COUNT_W-1:0]                      count_zeros;
+  logic           [    SLOT_COUNT_W-1:0]                      count_uncorrectable;
 
   logic           [       HAM_WORDS-1:0]                      words_valid;
   logic           [HAM_WORD_INDEX_W-1:0]                      words_index;
@@ -84,6 +105,7 @@ module yf_top
 
   logic                                                       fifo_drop_event;
   logic                                                       failed_beat_event;
+  logic                                                       count_clear;
 
   yf_regs u_regs (
       .i_clk               (i_clk),
@@ -95,16 +117,16 @@ module yf_top
       .i_apb_pwdata        (i_apb_pwdata),
       .i_apb_pstrb         (i_apb_pstrb),
       .i_apb_pprot         (i_apb_pprot),
-      .o_apb_prdata        (o_apb_prdata),
+      .o_apb_prdata        (regs_prdata),
       .o_apb_pready        (o_apb_pready),
-      .o_apb_pslverr       (o_apb_pslverr),
-      .o_irq               (o_irq),
+      .o_apb_pslverr       (regs_pslverr),
+      .o_irq               (regs_irq),
       .o_config            (config_q),
       .o_inject            (inject_config),
-      .o_tx_run            (tx_run),
+      .o_tx_run            (regs_tx_run),
       .i_tx_active         (o_line_tx_valid),
       .i_tx_underrun       (tx_underrun),
-      .o_rx_run            (rx_run),
+      .o_rx_run            (regs_rx_run),
       .i_rx_locked         (rx_locked),
       .i_rx_lock_event     (rx_lock_event),
       .i_rx_lock_loss_event(rx_lock_loss_event),
@@ -112,15 +134,93 @@ module yf_top
       .i_rx_frame_event    (rx_frame_event),
       .i_fifo_drop_event   (fifo_drop_event),
       .i_failed_beat_event (failed_beat_event),
-      .i_row_valid         (row_valid),
-      .i_row_ones          (row_ones),
-      .i_row_zeros         (row_zeros),
-      .i_row_uncorrectable (row_uncorrectable),
+      .i_row_valid         (count_valid),
+      .i_row_ones          (count_ones),
+      .i_row_zeros         (count_zeros),
+      .i_row_uncorrectable (count_uncorrectable),
       .i_tile_valid        (tile_valid),
       .i_tile_ones         (tile_ones),
       .i_tile_zeros        (tile_zeros),
       .i_tile_uncorrectable(tile_uncorrectable)
   );
+
+  // ===========================================================================
+  // Gang
+  // ===========================================================================
+  // The gang answers the APB window from GANG_BASE, and yf_regs answers the
+  // rest. Without GANG.ENABLE the gang passes runs, beats and counts through
+  // without a register, so the instance behaves as a single one.
+  logic                  gang_window;
+  logic [APB_DATA_W-1:0] gang_prdata;
+  logic                  gang_pslverr;
+  logic                  gang_irq;
+  logic                  gang;
+  logic                  gang_secondary;
+  logic                  gang_tx_valid;
+  logic                  gang_tx_first;
+  logic                  gang_tx_odd;
+  beat_t                 gang_tx_line;
+  logic                  gang_line_valid;
+  logic                  gang_line_first;
+  beat_t                 gang_line;
+
+  assign gang_window = (i_apb_paddr & ~GANG_WINDOW) == GANG_BASE;
+
+  yf_gang u_gang (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_apb_access       (i_apb_psel && i_apb_penable && o_apb_pready && gang_window),
+      .i_apb_pwrite       (i_apb_pwrite),
+      .i_apb_paddr        (i_apb_paddr),
+      .i_apb_pwdata       (i_apb_pwdata),
+      .i_apb_pstrb        (i_apb_pstrb),
+      .o_apb_prdata       (gang_prdata),
+      .o_apb_pslverr      (gang_pslverr),
+      .o_irq              (gang_irq),
+      .i_config           (config_q),
+      .i_tx_run           (regs_tx_run),
+      .i_rx_run           (regs_rx_run),
+      .o_gang             (gang),
+      .o_secondary        (gang_secondary),
+      .o_tx_run           (tx_run),
+      .o_rx_line_run      (rx_line_run),
+      .o_rx_run           (rx_run),
+      .i_tx_valid         (gang_tx_valid),
+      .i_tx_first         (gang_tx_first),
+      .i_tx_odd           (gang_tx_odd),
+      .i_tx_line          (gang_tx_line),
+      .o_tx_valid         (gang_line_valid),
+      .o_tx_first         (gang_line_first),
+      .o_tx_line          (gang_line),
+      .i_line_beat        (line_beat),
+      .i_line_first       (line_first),
+      .i_line_llr         (line_llr),
+      .i_line_count       (line_count),
+      .i_line_locked      (rx_locked),
+      .i_line_flush       (line_flush),
+      .o_dec_beat         (frame_beat),
+      .o_dec_first        (frame_beat_first),
+      .o_dec_llr          (lane_llr),
+      .o_dec_flush        (rx_flush),
+      .i_row_valid        (row_valid),
+      .i_row_ones         (row_ones),
+      .i_row_zeros        (row_zeros),
+      .i_row_ones_odd     (row_ones_odd),
+      .i_row_zeros_odd    (row_zeros_odd),
+      .i_row_uncorrectable(row_uncorrectable),
+      .o_row_valid        (count_valid),
+      .o_row_ones         (count_ones),
+      .o_row_zeros        (count_zeros),
+      .o_row_uncorrectable(count_uncorrectable),
+      .o_count_clear      (count_clear),
+      .o_link             (o_gang_link),
+      .i_link             (i_gang_link)
+  );
+
+  // APB window and interrupt
+  assign o_apb_prdata  = gang_window ? gang_prdata : regs_prdata;
+  assign o_apb_pslverr = gang_window ? gang_pslverr : regs_pslverr;
+  assign o_irq         = regs_irq || gang_irq;
 
   // ===========================================================================
   // Transmit direction
@@ -254,7 +354,16 @@ module yf_top
       .i_inject       (inject_config),
       .o_line_tx_valid(o_line_tx_valid),
       .o_line_tx_data (o_line_tx_data),
-      .o_line_tx_pilot(o_line_tx_pilot)
+      .o_line_tx_pilot(o_line_tx_pilot),
+      .i_gang         (gang),
+      .i_secondary    (gang_secondary),
+      .o_gang_valid   (gang_tx_valid),
+      .o_gang_first   (gang_tx_first),
+      .o_gang_odd     (gang_tx_odd),
+      .o_gang_line    (gang_tx_line),
+      .i_gang_valid   (gang_line_valid),
+      .i_gang_first   (gang_line_first),
+      .i_gang_line    (gang_line)
   );
 
   // ===========================================================================
@@ -263,21 +372,23 @@ module yf_top
   // The framer searches the frames of CTRL.MODE and feeds the decoder of that
   // mode. The other decoder receives nothing, and the egress and the counters
   // take whichever decoder hands over, so a mode change needs no select here.
+  // Braided frame beats reach the decoder through the gang, and staircase
+  // codewords go straight to their decoder, because a pair is braided only.
   yf_rxfrm #(
       .STAIRCASE(1'b1)
   ) u_rxfrm (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_run            (rx_run),
+      .i_run            (rx_line_run),
       .i_config         (config_q),
       .i_line_valid     (i_line_rx_valid),
       .i_line_llr       (i_line_rx_llr),
       .i_loop_valid     (o_line_tx_valid),
       .i_loop_data      (o_line_tx_data),
-      .o_beat           (frame_beat),
-      .o_beat_first     (frame_beat_first),
-      .o_lane_llr       (lane_llr),
-      .o_flush          (rx_flush),
+      .o_beat           (line_beat),
+      .o_beat_first     (line_first),
+      .o_lane_llr       (line_llr),
+      .o_flush          (line_flush),
       .o_words_valid    (words_valid),
       .o_words_index    (words_index),
       .o_words_llr      (words_llr),
@@ -285,7 +396,10 @@ module yf_top
       .o_los            (rx_los),
       .o_lock_event     (rx_lock_event),
       .o_lock_loss_event(rx_lock_loss_event),
-      .o_frame_event    (rx_frame_event)
+      .o_frame_event    (rx_frame_event),
+      .i_gang           (gang),
+      .i_secondary      (gang_secondary),
+      .o_frame_count    (line_count)
   );
 
   // Decoder clock gates
@@ -330,7 +444,9 @@ module yf_top
       .o_row_fail         (row_fail),
       .o_row_ones         (row_ones),
       .o_row_zeros        (row_zeros),
-      .o_row_uncorrectable(row_uncorrectable)
+      .o_row_uncorrectable(row_uncorrectable),
+      .o_row_ones_odd     (row_ones_odd),
+      .o_row_zeros_odd    (row_zeros_odd)
   );
 
   yf_stc_dec u_stc_dec (
@@ -339,7 +455,7 @@ module yf_top
       .i_words_valid       (words_valid),
       .i_words_index       (words_index),
       .i_words_llr         (words_llr),
-      .i_flush             (rx_flush),
+      .i_flush             (line_flush),
       .o_tile_valid        (tile_valid),
       .o_tile_first        (tile_first),
       .o_tile_info         (tile_info),
@@ -355,6 +471,7 @@ module yf_top
       .i_rst_n            (i_rst_n),
       .i_run              (rx_run),
       .i_flush            (rx_flush),
+      .i_count_clear      (count_clear),
       .i_row_valid        (row_valid),
       .i_row_first        (row_first),
       .i_row_info         (row_info),
