@@ -42,12 +42,17 @@
 #define YF_REG_CNT_FIFO_DROPS_HI        0x0B4u
 #define YF_REG_CNT_TX_UNDERRUNS_LO      0x0B8u
 #define YF_REG_CNT_TX_UNDERRUNS_HI      0x0BCu
+#define YF_REG_GANG                     0x100u
+#define YF_REG_GANG_STATUS              0x104u
+#define YF_REG_GANG_LEAD                0x108u
+#define YF_REG_GANG_INT_STATUS          0x110u
+#define YF_REG_GANG_INT_ENABLE          0x114u
 
 /* =============================================================================
  * Reset values
  * ============================================================================= */
 #define YF_ID_RESET                     0x59464543u
-#define YF_VERSION_RESET                0x00000200u
+#define YF_VERSION_RESET                0x00000300u
 #define YF_CTRL_RESET                   0x00000000u
 #define YF_STATUS_RESET                 0x00000000u
 #define YF_INT_STATUS_RESET             0x00000000u
@@ -80,6 +85,11 @@
 #define YF_CNT_FIFO_DROPS_HI_RESET      0x00000000u
 #define YF_CNT_TX_UNDERRUNS_LO_RESET    0x00000000u
 #define YF_CNT_TX_UNDERRUNS_HI_RESET    0x00000000u
+#define YF_GANG_RESET                   0x00000000u
+#define YF_GANG_STATUS_RESET            0x00000000u
+#define YF_GANG_LEAD_RESET              0x00000000u
+#define YF_GANG_INT_STATUS_RESET        0x00000000u
+#define YF_GANG_INT_ENABLE_RESET        0x00000000u
 
 /* =============================================================================
  * CTRL
@@ -226,5 +236,41 @@
 #define YF_CNT_HI_SHIFT                 0u
 #define YF_CNT_HI_MASK                  0x0000FFFFu
 #define YF_CNT_WIDTH                    48u
+
+/* =============================================================================
+ * GANG, GANG_STATUS and GANG_LEAD
+ * ============================================================================= */
+#define YF_GANG_ENABLE_SHIFT            0u
+#define YF_GANG_ENABLE_MASK             0x00000001u
+#define YF_GANG_PRIMARY_SHIFT           1u
+#define YF_GANG_PRIMARY_MASK            0x00000002u
+#define YF_GANG_STATUS_PARTNER_SHIFT    0u
+#define YF_GANG_STATUS_PARTNER_MASK     0x00000001u
+#define YF_GANG_STATUS_FORMED_SHIFT     1u
+#define YF_GANG_STATUS_FORMED_MASK      0x00000002u
+#define YF_GANG_STATUS_LOCKED_SHIFT     2u
+#define YF_GANG_STATUS_LOCKED_MASK      0x00000004u
+#define YF_GANG_STATUS_LEAD_VALID_SHIFT 3u
+#define YF_GANG_STATUS_LEAD_VALID_MASK  0x00000008u
+#define YF_GANG_STATUS_TX_RUN_SHIFT     4u
+#define YF_GANG_STATUS_TX_RUN_MASK      0x00000010u
+#define YF_GANG_STATUS_RX_RUN_SHIFT     5u
+#define YF_GANG_STATUS_RX_RUN_MASK      0x00000020u
+#define YF_GANG_LEAD_LEAD_SHIFT         0u
+#define YF_GANG_LEAD_LEAD_MASK          0x0000FFFFu
+
+/* =============================================================================
+ * GANG_INT_STATUS and GANG_INT_ENABLE
+ * ============================================================================= */
+#define YF_GANG_INT_PARTNER_SHIFT       0u
+#define YF_GANG_INT_PARTNER_MASK        0x00000001u
+#define YF_GANG_INT_LEAD_SHIFT          1u
+#define YF_GANG_INT_LEAD_MASK           0x00000002u
+#define YF_GANG_INT_FLUSH_SHIFT         2u
+#define YF_GANG_INT_FLUSH_MASK          0x00000004u
+#define YF_GANG_INT_LOCK_SHIFT          3u
+#define YF_GANG_INT_LOCK_MASK           0x00000008u
+
+#define YF_GANG_INT_IMPLEMENTED_MASK    0x0000000Fu
 
 #endif /* YF_REGS_H */
