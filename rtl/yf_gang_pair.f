@@ -1,0 +1,2 @@
+-F yf_top.f
+top/yf_gang_pair.sv
