@@ -158,7 +158,8 @@ module yf_gang_pair
 `ifndef SYNTHESIS
   // The halves may differ in the three cycles after either reset falls,
   // because the partner sees the broken pair two cycles late and its ready
-  // and valid are registers.
+  // and valid are registers. A half whose GANG.ENABLE is 0 runs alone, so
+  // the checks hold only while both links show the gang enabled.
   localparam int unsigned RESET_SKEW = 3;
 
   logic                  primary_rst_n_r;
@@ -175,7 +176,8 @@ module yf_gang_pair
     reset_fall_r      <= {reset_fall_r[RESET_SKEW-3:0], reset_fall};
   end
 
-  assign halves_settled = !reset_fall && (reset_fall_r == '0);
+  assign halves_settled = !reset_fall && (reset_fall_r == '0) && primary_link.present &&
+      secondary_link.present;
 
   a_tx_tready_equal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
