@@ -75,7 +75,7 @@ module yf_gang
 
   localparam int unsigned LINE_QUARTER_W = BEAT_W / PILOTS_PER_BEAT;  // 256
 
-  // line bit of data bit d (interface section 3.1)
+  // line bit of data bit d
   function automatic int unsigned line_bit(input int unsigned d);
     return LINE_QUARTER_W * (d / DATA_PER_QUARTER) + SYMBOL_W + d % DATA_PER_QUARTER;
   endfunction
