@@ -310,12 +310,14 @@ module yf_gang_rx
   // The copy of the write address two cycles later is the address of the own
   // beat of the pair view.
   addr_t write_addr_r;
+  addr_t write_addr_nxt;
   addr_t view_addr_1_r;
   addr_t view_addr_r;
   addr_t own_first_addr_r;
   logic  own_start;
 
-  assign own_start = i_own_is_primary ? start[PRIMARY] : start[SECONDARY];
+  assign own_start      = i_own_is_primary ? start[PRIMARY] : start[SECONDARY];
+  assign write_addr_nxt = write_addr_r + addr_t'(i_line_beat);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -324,9 +326,7 @@ module yf_gang_rx
       view_addr_r      <= '0;
       own_first_addr_r <= '0;
     end else begin
-      if (i_line_beat) begin
-        write_addr_r <= write_addr_r + 1'b1;
-      end
+      write_addr_r  <= write_addr_nxt;
       view_addr_1_r <= write_addr_r;
       view_addr_r   <= view_addr_1_r;
       if (own_start) begin
@@ -344,12 +344,14 @@ module yf_gang_rx
   unread_t     [LINES-1:0] unread_r;
   unread_t     [LINES-1:0] unread_nxt;
   logic                    read;
+  logic                    read_nxt;
   addr_t                   read_addr_r;
   addr_t                   read_addr_nxt;
   beat_index_t             read_beat_r;
   beat_index_t             read_beat_nxt;
 
-  assign read = locked_r && unread_r[PRIMARY] != '0 && unread_r[SECONDARY] != '0;
+  assign read     = locked_r && unread_r[PRIMARY] != '0 && unread_r[SECONDARY] != '0;
+  assign read_nxt = locked_nxt && unread_nxt[PRIMARY] != '0 && unread_nxt[SECONDARY] != '0;
 
   always_comb begin
     for (int unsigned x = 0; x < LINES; x++) begin
@@ -388,20 +390,63 @@ module yf_gang_rx
   // ===========================================================================
   // Deskew buffer
   // ===========================================================================
-  brd_lane_llr_t read_word;
+  // One wrapper per macro column, each with its own registers for the
+  // addresses and the read enable, loaded a cycle ahead, so that no gate
+  // drives the pins of all 78 macros. Out of reset the buffer is written in
+  // every cycle at the slot of the next own beat, so the own beat reaches
+  // only the address registers. A cycle without a beat leaves a word in that
+  // free slot, which the next beat overwrites.
+  localparam ram_shape_e SHAPE = choose_shape(1'b0, WORD_W, DEPTH);
+  localparam int unsigned COLUMN_W = shape_bits(SHAPE);
+  localparam int unsigned COLUMNS = shape_columns(SHAPE, WORD_W);
+  localparam int unsigned TILED_W = COLUMNS * COLUMN_W;
 
-  yf_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(DEPTH)
-  ) u_buffer (
-      .i_clk       (i_clk),
-      .i_read      (read),
-      .i_read_addr (read_addr_r),
-      .o_read_data (read_word),
-      .i_write     (i_line_beat),
-      .i_write_addr(write_addr_r),
-      .i_write_data(i_line_llr)
-  );
+  logic          [COLUMNS-1:0] column_read_r;
+  logic          [COLUMNS-1:0] column_write_r;
+  addr_t         [COLUMNS-1:0] column_read_addr_r;
+  addr_t         [COLUMNS-1:0] column_write_addr_r;
+  logic          [TILED_W-1:0] write_tiled;
+  logic          [TILED_W-1:0] read_tiled;
+  brd_lane_llr_t               read_word;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      column_read_r       <= '0;
+      column_write_r      <= '0;
+      column_read_addr_r  <= '0;
+      column_write_addr_r <= '0;
+    end else begin
+      column_read_r       <= {COLUMNS{read_nxt}};
+      column_write_r      <= '1;
+      column_read_addr_r  <= {COLUMNS{read_addr_nxt}};
+      column_write_addr_r <= {COLUMNS{write_addr_nxt}};
+    end
+  end
+
+  assign write_tiled = TILED_W'(i_line_llr);
+
+  for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+    yf_ram_1r1w #(
+        .WIDTH(COLUMN_W),
+        .DEPTH(DEPTH),
+        .SHAPE(SHAPE)
+    ) u_ram (
+        .i_clk       (i_clk),
+        .i_read      (column_read_r[c]),
+        .i_read_addr (column_read_addr_r[c]),
+        .o_read_data (read_tiled[c*COLUMN_W+:COLUMN_W]),
+        .i_write     (column_write_r[c]),
+        .i_write_addr(column_write_addr_r[c]),
+        .i_write_data(write_tiled[c*COLUMN_W+:COLUMN_W])
+    );
+  end
+
+  assign read_word = read_tiled[WORD_W-1:0];
+
+  if (TILED_W > WORD_W) begin : g_pad
+    logic pad_unused;
+    assign pad_unused = ^read_tiled[TILED_W-1:WORD_W];
+  end
 
   // ===========================================================================
   // Exchange slots
@@ -529,9 +574,16 @@ module yf_gang_rx
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  if (choose_shape(1'b0, WORD_W, DEPTH) != FAKEREGFILE_64X64) begin : g_shape
+  if (SHAPE != FAKEREGFILE_64X64) begin : g_shape
     $error("yf_gang_rx: the deskew buffer is not built from fakeregfile_64x64");
   end
+
+  a_column_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      column_read_r == {COLUMNS{read}} && column_write_r == {COLUMNS{column_write_r[0]}} &&
+      column_read_addr_r == {COLUMNS{read_addr_r}} &&
+      column_write_addr_r == {COLUMNS{write_addr_r}})
+  else $error("yf_gang_rx: macro column registers differ from the buffer state");
 
   // bookkeeping for the checks
   localparam int unsigned LEAD_DELAY = 3;  // pair view to lead_r
@@ -603,7 +655,7 @@ module yf_gang_rx
 
   a_buffer_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      locked_r && i_line_beat |-> stored_unread < (UNREAD_W + 1)'(DEPTH) ||
+      locked_r |-> stored_unread < (UNREAD_W + 1)'(DEPTH) ||
       (read && stored_unread == (UNREAD_W + 1)'(DEPTH)))
   else $error("yf_gang_rx: own line overwrites an unread beat of the deskew buffer");
 
