@@ -16,7 +16,5 @@
 -F rx/yf_rxfrm.f
 -F rx/yf_egress.f
 top/yf_idle_gate.sv
-top/yf_gang_regs.sv
-top/yf_gang_rx.sv
-top/yf_gang.sv
+-F top/yf_gang.f
 top/yf_top.sv

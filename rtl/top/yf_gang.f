@@ -1,0 +1,3 @@
+yf_gang_regs.sv
+yf_gang_rx.sv
+yf_gang.sv
