@@ -406,7 +406,7 @@ class Mutant:
 # simulator lets it through, so that a mutated loop bound that writes one
 # element too far can be read, and the write is dropped.
 EQUIVALENCE_READ = """\
-read_slang --unroll-limit=1000000 -Wno-index-oob -D SYNTHESIS {blackboxes} {files} --top {module}
+read_slang --unroll-limit=1000000 -Wno-index-oob -Wno-range-oob -D SYNTHESIS {blackboxes} {files} --top {module}
 hierarchy -top {module}
 flatten
 memory_collect
