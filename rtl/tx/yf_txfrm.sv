@@ -82,9 +82,12 @@ module yf_txfrm
   // ===========================================================================
   // Mode
   // ===========================================================================
-  // The mode changes only at a start, and nothing uses it before the first
-  // word arrives, so a registered copy keeps the input off the wide choices.
+  // The mode and the gang setting change only while the direction is
+  // stopped, and nothing uses them before the first word arrives, so
+  // registered copies keep the inputs off the wide choices.
   mode_e                     mode_r;
+  logic                      gang_r;
+  logic                      secondary_r;
   logic                      staircase;
   logic  [      LEVEL_W-1:0] level_first;
   logic  [ BEAT_COUNT_W-1:0] last_beat;
@@ -92,9 +95,13 @@ module yf_txfrm
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r <= MODE_BRAIDED;
+      mode_r      <= MODE_BRAIDED;
+      gang_r      <= 1'b0;
+      secondary_r <= 1'b0;
     end else begin
-      mode_r <= i_mode;
+      mode_r      <= i_mode;
+      gang_r      <= i_gang;
+      secondary_r <= i_gang && i_secondary;
     end
   end
 
@@ -293,8 +300,8 @@ module yf_txfrm
 
   // In a gang the secondary sends the complement FAW and every braided pad
   // carries the frame counter, repeated.
-  assign faw = (i_gang && i_secondary) ? FAW_SECONDARY : FAW;
-  assign pad = i_gang ? {GANG_COUNT_COPIES{frame_count_r}} : '0;
+  assign faw = secondary_r ? FAW_SECONDARY : FAW;
+  assign pad = gang_r ? {GANG_COUNT_COPIES{frame_count_r}} : '0;
 
   // Braided lanes swap on odd bit pairs, so each lane gets half of the sign
   // bits. Staircase FEC data follows the FAW directly.
@@ -354,9 +361,9 @@ module yf_txfrm
   assign o_gang_odd   = beat_r[0];
   assign o_gang_line  = line_bits;
 
-  assign send_valid = i_gang ? i_gang_valid && i_run : line_valid_nxt;
-  assign send_first = i_gang ? i_gang_first : first_beat_r;
-  assign send_line  = i_gang ? i_gang_line : line_bits;
+  assign send_valid = gang_r ? i_gang_valid && i_run : line_valid_nxt;
+  assign send_first = gang_r ? i_gang_first : first_beat_r;
+  assign send_line  = gang_r ? i_gang_line : line_bits;
 
   yf_txfrm_inject u_inject (
       .i_clk       (i_clk),
