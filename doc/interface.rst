@@ -463,7 +463,7 @@ The registers are given in the following table. Offsets are byte addresses on
 Offset   Name                         Access  Reset         Function
 =======  ===========================  ======  ============  ====================================
 0x000    ``ID``                       RO      0x59464543    block identifier
-0x004    ``VERSION``                  RO      0x00000200    register map version
+0x004    ``VERSION``                  RO      0x00000300    register map version
 0x008    ``CTRL``                     RW      0x00000000    mode, enables, soft resets, loopback
 0x00C    ``STATUS``                   RO      0x00000000    run and lock state
 0x010    ``INT_STATUS``               W1C     0x00000000    sticky interrupt causes
@@ -500,7 +500,7 @@ Offset   Name                         Access  Reset         Function
 
 Counter ``n`` has its low word at ``0x080 + 8*n`` and its high word, which
 holds bits 47:32 in bits 15:0, at ``0x084 + 8*n``. Section 7.6 describes the
-counters.  The gang registers from 0x100 are given in section 11.8.
+counters.  The gang registers from 0x200 are given in section 11.8.
 
 7.2 CTRL
 --------
@@ -1313,17 +1313,17 @@ take these counts, so each describes its own line. ``CNT_UNCORRECTABLE`` and
 -------------------
 
 The gang registers are given in the following table. An access to an
-address from 0x100 to 0x1FF that the table does not list completes with
+address from 0x200 to 0x2FF that the table does not list completes with
 ``o_apb_pslverr`` high, as section 2.4 gives.
 
 =======  ======================  ======  ==========  ==========================================
 Offset   Name                    Access  Reset       Function
 =======  ======================  ======  ==========  ==========================================
-0x100    ``GANG``                RW      0x00000000  gang enable and role
-0x104    ``GANG_STATUS``         RO      0x00000000  pair state
-0x108    ``GANG_LEAD``           RO      0x00000000  lead of the primary's line, in beats
-0x110    ``GANG_INT_STATUS``     W1C     0x00000000  sticky gang interrupt causes
-0x114    ``GANG_INT_ENABLE``     RW      0x00000000  gang interrupt cause enables
+0x200    ``GANG``                RW      0x00000000  gang enable and role
+0x204    ``GANG_STATUS``         RO      0x00000000  pair state
+0x208    ``GANG_LEAD``           RO      0x00000000  lead of the primary's line, in beats
+0x210    ``GANG_INT_STATUS``     W1C     0x00000000  sticky gang interrupt causes
+0x214    ``GANG_INT_ENABLE``     RW      0x00000000  gang interrupt cause enables
 =======  ======================  ======  ==========  ==========================================
 
 The fields of ``GANG`` and ``GANG_STATUS`` are given in the following

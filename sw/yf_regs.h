@@ -42,11 +42,11 @@
 #define YF_REG_CNT_FIFO_DROPS_HI        0x0B4u
 #define YF_REG_CNT_TX_UNDERRUNS_LO      0x0B8u
 #define YF_REG_CNT_TX_UNDERRUNS_HI      0x0BCu
-#define YF_REG_GANG                     0x100u
-#define YF_REG_GANG_STATUS              0x104u
-#define YF_REG_GANG_LEAD                0x108u
-#define YF_REG_GANG_INT_STATUS          0x110u
-#define YF_REG_GANG_INT_ENABLE          0x114u
+#define YF_REG_GANG                     0x200u
+#define YF_REG_GANG_STATUS              0x204u
+#define YF_REG_GANG_LEAD                0x208u
+#define YF_REG_GANG_INT_STATUS          0x210u
+#define YF_REG_GANG_INT_ENABLE          0x214u
 
 /* =============================================================================
  * Reset values

@@ -352,15 +352,15 @@ package yf_pkg;
   } gang_link_t;
 
   // gang registers, decoded by yf_gang from GANG_BASE
-  localparam logic [APB_ADDR_W-1:0] GANG_BASE   = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] GANG_WINDOW = 12'h0FF;  // 0x100 to 0x1FF
+  localparam logic [APB_ADDR_W-1:0] GANG_BASE   = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] GANG_WINDOW = 12'h0FF;  // 0x200 to 0x2FF
 
   typedef enum logic [APB_ADDR_W-1:0] {
-    REG_GANG            = 12'h100,
-    REG_GANG_STATUS     = 12'h104,
-    REG_GANG_LEAD       = 12'h108,
-    REG_GANG_INT_STATUS = 12'h110,
-    REG_GANG_INT_ENABLE = 12'h114
+    REG_GANG            = 12'h200,
+    REG_GANG_STATUS     = 12'h204,
+    REG_GANG_LEAD       = 12'h208,
+    REG_GANG_INT_STATUS = 12'h210,
+    REG_GANG_INT_ENABLE = 12'h214
   } gang_reg_addr_e;
 
   // GANG fields

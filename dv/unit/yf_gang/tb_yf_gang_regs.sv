@@ -7,16 +7,16 @@ module tb_yf_gang_regs;
 
   localparam int unsigned ADDRESSES = 10;
   localparam logic [APB_ADDR_W-1:0] ADDRESS_SET[ADDRESSES] = '{
-      12'h100,
-      12'h104,
-      12'h108,
-      12'h110,
-      12'h114,
-      12'h10C,
-      12'h118,
-      12'h1FC,
-      12'h102,
-      12'h180
+      12'h200,
+      12'h204,
+      12'h208,
+      12'h210,
+      12'h214,
+      12'h20C,
+      12'h218,
+      12'h2FC,
+      12'h202,
+      12'h280
   };
 
   // ===========================================================================
@@ -126,21 +126,21 @@ module tb_yf_gang_regs;
 
     word = '0;
     case (address)
-      12'h100: begin
+      12'h200: begin
         word[0] = model_enable;
         word[1] = model_primary;
       end
-      12'h104: word[5:0] = {rx_run, tx_run, lead_valid, locked, formed, partner};
-      12'h108: if (lead_valid) word[15:0] = lead;
-      12'h110: word[GANG_INT_CAUSES-1:0] = model_status;
-      12'h114: word[GANG_INT_CAUSES-1:0] = model_int_enable;
+      12'h204: word[5:0] = {rx_run, tx_run, lead_valid, locked, formed, partner};
+      12'h208: if (lead_valid) word[15:0] = lead;
+      12'h210: word[GANG_INT_CAUSES-1:0] = model_status;
+      12'h214: word[GANG_INT_CAUSES-1:0] = model_int_enable;
       default: word = '0;
     endcase
     return word;
   endfunction
 
   function automatic bit mapped(logic [APB_ADDR_W-1:0] address);
-    return address inside {12'h100, 12'h104, 12'h108, 12'h110, 12'h114};
+    return address inside {12'h200, 12'h204, 12'h208, 12'h210, 12'h214};
   endfunction
 
   task automatic check(bit ok, string what);
@@ -173,7 +173,7 @@ module tb_yf_gang_regs;
         if (!pwrite) begin
           check(prdata == expected_read(paddr), $sformatf(
                 "read 0x%h at 0x%h, expected 0x%h", prdata, paddr, expected_read(paddr)));
-          if (paddr == 12'h108 && lead_valid && lead < 0) negative_leads++;
+          if (paddr == 12'h208 && lead_valid && lead < 0) negative_leads++;
         end
       end else begin
         check(!pslverr, "pslverr outside an access");
@@ -182,16 +182,16 @@ module tb_yf_gang_regs;
       clear = '0;
       if (access && pwrite && pstrb[0]) begin
         case (paddr)
-          12'h100: begin
+          12'h200: begin
             model_enable  = pwdata[0];
             model_primary = pwdata[1];
           end
-          12'h110: clear = pwdata[GANG_INT_CAUSES-1:0];
-          12'h114: model_int_enable = pwdata[GANG_INT_CAUSES-1:0];
+          12'h210: clear = pwdata[GANG_INT_CAUSES-1:0];
+          12'h214: model_int_enable = pwdata[GANG_INT_CAUSES-1:0];
           default: ;
         endcase
       end
-      if (access && pwrite && !pstrb[0] && paddr == 12'h100 && pwdata[1:0] != {
+      if (access && pwrite && !pstrb[0] && paddr == 12'h200 && pwdata[1:0] != {
               model_primary, model_enable
           }) begin
         strobe_kept++;
