@@ -323,6 +323,8 @@ class Core:
         positions = (SPAN + row) * ROW_BITS + np.arange(ROW_BITS)
         final = self.final[:, positions]
         negative = self.llr[:, positions] < 0
+        column_ones = ((final == 1) & ~negative).reshape(self.lanes, B, COLUMNS, B).sum(axis=(0, 1, 3))
+        column_zeros = ((final == 0) & negative).reshape(self.lanes, B, COLUMNS, B).sum(axis=(0, 1, 3))
         ones = ((final == 1) & ~negative).sum(axis=1)
         zeros = ((final == 0) & negative).sum(axis=1)
 
@@ -333,7 +335,8 @@ class Core:
         info = final.reshape(self.lanes, B, N)[:, :, :INFO_COLUMNS].reshape(self.lanes, -1)
         flag = self.fail[:, SPAN + row] | failing.any(axis=1) | (row < HISTORY_ROWS)
         return dict(row=row, info=info, ones=ones, zeros=zeros,
-                    uncorrectable=failing.sum(axis=1), fail=flag)
+                    uncorrectable=failing.sum(axis=1), fail=flag,
+                    column_ones=column_ones, column_zeros=column_zeros)
 
 
 # =============================================================================
@@ -371,6 +374,8 @@ class HandOver:
     zeros: int
     uncorrectable: int
     info: np.ndarray  # [lane, 111*i + c]
+    column_ones: np.ndarray = None   # both lanes, by block column
+    column_zeros: np.ndarray = None
 
 
 class Window:
@@ -457,7 +462,8 @@ class Window:
         return HandOver(beat=beat, row=result["row"], first=result["row"] % FRAME_ROWS == 0,
                         fail=bool(result["fail"].any()), ones=int(result["ones"].sum()),
                         zeros=int(result["zeros"].sum()),
-                        uncorrectable=int(result["uncorrectable"].sum()), info=result["info"])
+                        uncorrectable=int(result["uncorrectable"].sum()), info=result["info"],
+                        column_ones=result["column_ones"], column_zeros=result["column_zeros"])
 
 
 # =============================================================================

@@ -162,7 +162,7 @@ def schedule(beats, rng, lead=8, tail=40, gap_percent=0, gap_max=3, idle=None, s
 # =============================================================================
 # Framer model
 # =============================================================================
-def faw_mismatches(stream):
+def faw_mismatches(stream, faw_bits=tx.FAW_BITS):
     """Mismatch count of the FAW for every stream position q that is complete."""
     count = len(stream) - FAW_SPAN + 1
     if count <= 0:
@@ -171,7 +171,7 @@ def faw_mismatches(stream):
     nonnegative = (stream >= 0).astype(np.int16)
     total = np.zeros(count, dtype=np.int16)
     for bit in range(tx.FAW_W):
-        source = nonnegative if tx.FAW_BITS[bit] else nonpositive
+        source = nonnegative if faw_bits[bit] else nonpositive
         start = FAW_OFFSET + bit
         total += source[start:start + count]
     return total
@@ -202,6 +202,8 @@ class FramerModel:
     beat that completes a FAW or a frame beat, or the idle cycle of a
     timeout). The design adds a fixed latency per kind of output.
     """
+
+    faw_bits = tx.FAW_BITS
 
     def __init__(self, config):
         self.config = config
@@ -372,7 +374,7 @@ class FramerModel:
             stream = np.asarray(beats, dtype=np.int8).reshape(-1).copy()
             stream[stream == -16] = -15
             self.stream = stream
-            self.mismatch = faw_mismatches(stream)
+            self.mismatch = faw_mismatches(stream, self.faw_bits)
             self.matches = np.flatnonzero(self.mismatch <= cfg.faw_tolerance)
             self._restart()
 
