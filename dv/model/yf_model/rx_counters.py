@@ -471,17 +471,18 @@ def read_alarm_log(path):
 
 
 def check_alarms(report, model, expected, out_cycle, out_user, out_data, exercised,
-                 path="tb_results.txt"):
+                 path="tb_results.txt", events=None):
     """Compare every logged STATUS poll with the allowed alarm states.
 
     Each alarm named in `exercised` must have been seen both raised and
-    cleared.
+    cleared. Returns the SD and SF values read.
     """
-    events = Events(model, expected, out_cycle, out_user, out_data)
+    if events is None:
+        events = Events(model, expected, out_cycle, out_user, out_data)
     setups, polls = read_alarm_log(path)
     if not report.check(bool(setups) and len(polls) > 0,
                         "the testbench logged no alarm setup or no STATUS poll"):
-        return
+        return None
 
     # An interval write ends the running interval without a decision, and
     # the alarms keep their state into the next one.
@@ -524,3 +525,4 @@ def check_alarms(report, model, expected, out_cycle, out_user, out_data, exercis
         previous = sd | sf << 1
     for name in exercised:
         report.check(seen[name] == {0, 1}, "%s was never both raised and cleared" % name)
+    return seen
