@@ -4,43 +4,36 @@
 # =============================================================================
 """Stimulus and scoreboard of the pair tests of tb_gang (yf_gang_pair).
 
-tb_gang reads and writes the files of the corresponding test of tb_top once
-per instance, with the suffix _p (primary) or _s (secondary) ahead of the
-extension, each in the format of tb_top:
+tb_gang reads and writes the files of the matching test of tb_top once per
+instance, in the format of tb_top, with _p (primary) or _s (secondary) ahead
+of the extension. rx_runs.txt is written once and holds the starts, stops
+and resets of the pair receive direction.
 
-=====================================  ==========================================
-File                                   Content
-=====================================  ==========================================
-``line_llr_p.hex``, ``line_llr_s.hex``  LLR beats of each line, written by gen
-``line_rx_p.log``, ``line_rx_s.log``    ``cycle llr`` of every line beat taken
-``host_rx_p.hex``, ``host_rx_s.hex``    ``segment cycle tuser data`` of host RX
-``host_p.hex``, ``host_s.hex``          ``segment cycle data`` of host TX
-``line_p.hex``, ``line_s.hex``          ``segment cycle data pilot`` of line TX
-``line_bursts_p.txt``, ``_s.txt``       bursts planted by gen on each line
-``rx_runs.txt``                         starts, stops and resets of the pair
-                                        receive direction, once for the pair
-``tb_results.txt``                      the records of tb_top with ``_p`` or
-                                        ``_s`` after the key
-=====================================  ==========================================
+==========================  ======================================
+File of each instance       Written by
+==========================  ======================================
+``line_llr_p.hex``          gen, without skew
+``line_bursts_p.txt``       gen, when bursts are planted
+``line_rx_p.log``           tb_gang, every line beat taken
+``host_rx_p.hex``           tb_gang, host RX beats with tuser
+``host_p.hex``              tb_gang, accepted host TX beats
+``line_p.hex``              tb_gang, line TX beats
+==========================  ======================================
 
-gen writes both LLR files from the same start without skew. The testbench
-delays each line by +LINE_SKEW_P and +LINE_SKEW_S beats and adds gaps with
-+LINE_GAP_PCT_P and +LINE_GAP_PCT_S, and the check takes the skew of each
-line from the cycles of its log.
+tb_gang delays each line by +LINE_SKEW_P and +LINE_SKEW_S beats and adds
+gaps with +LINE_GAP_PCT_P and +LINE_GAP_PCT_S. The check takes the skew from
+the cycles of the line logs. tb_results.txt holds the records of tb_top with
+_p or _s appended to the key (counters_p, inject_s, alarm_poll_s), and the
+gang registers as given below, with the value in decimal or 0x hex.
 
-The records of tb_results.txt that the check reads are given below. Values
-are decimal unless they start with 0x.
-
-=========================================  ====================================
-Record                                     Meaning
-=========================================  ====================================
-``counters_p LABEL CYCLE CLEAR V0 .. V7``  counter snapshot, as ``counters``
-``inject_p SEGMENT CYCLE ENABLE RATE SEED``  injector write, as ``inject``
-``alarm_setup_p``, ``alarm_poll_p``        alarm records, as in tb_top
-``gang_status_p CYCLE VALUE``              read of GANG_STATUS
-``gang_int_status_p CYCLE VALUE``          read of GANG_INT_STATUS
-``gang_lead_p CYCLE VALUE``                read of GANG_LEAD
-=========================================  ====================================
+==================================  ============================
+Record                              Access
+==================================  ============================
+``gang_status_p CYCLE VALUE``       read of ``GANG_STATUS``
+``gang_lead_p CYCLE VALUE``         read of ``GANG_LEAD``
+``gang_int_status_p CYCLE VALUE``   read of ``GANG_INT_STATUS``
+``gang_int_clear_p CYCLE``          W1C of ``GANG_INT_STATUS``
+==================================  ============================
 """
 
 import argparse
@@ -252,8 +245,8 @@ def check_registers(report, pair, records):
                 report.check(saturated[0] <= lead <= saturated[1],
                              "%s GANG_LEAD %d in cycle %d, model %d to %d" % (
                                  NAMES[role], lead, cycle, low, high))
-        clears = [cycle for cycle, _ in register_reads(records, role, "gang_int_clear")] \
-            if any(w[0] == "gang_int_clear_" + role for w in records) else []
+        clears = [int(words[1]) for words in role_records(records, role)
+                  if words[0] == "gang_int_clear"]
         for cycle, value in register_reads(records, role, "gang_int_status"):
             since = max([c for c in clears if c < cycle], default=0)
             for bit, kind, name in ((INT_LEAD, "lead", "LEAD"), (INT_LOCK, "lock", "LOCK"),
