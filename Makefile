@@ -274,6 +274,13 @@ ber:
 ber-window:
 	python3 dv/model/yf_ber_window.py $(BER_ARGS)
 
+# Post-FEC BER of the 800G pair with the secondary's line 1 dB worse, against
+# each instance alone on its line, and the share of every component on each
+# line. Fixed point on the exact window schedule, two workers by default.
+.PHONY: ber-gang
+ber-gang:
+	python3 dv/model/yf_ber_gang.py $(BER_ARGS)
+
 # Post-FEC BER of the staircase mode against Es/N0, with the inner Chase
 # decoder and the window model. BER_ARGS=--quick takes a few minutes.
 .PHONY: ber-stc
