@@ -274,6 +274,8 @@ def check_tx(report, options, records):
     report.check(np.array_equal(lines["p"][1], lines["s"][1]) and
                  np.array_equal(lines["p"][0], lines["s"][0]),
                  "the two line TX captures differ in their segments or cycles")
+    report.check(np.array_equal(hosts["p"][1], hosts["s"][1]),
+                 "the two instances accept host beats in different cycles")
     injections = {}
     for role in ROLES:
         entries = [tuple(int(word) for word in words[1:6])
@@ -297,19 +299,23 @@ def check_tx(report, options, records):
             clean[role] = sent[role] ^ masks[role]
         own = dict(zip(ROLES, gang.own_codes(clean["p"], clean["s"])))
 
-        sequences = {}
+        sequences, zeros = {}, {}
         for role in ROLES:
             accepted = hosts[role][2][hosts[role][0] == number]
             recovered, known = tx.host_from_line(own[role])
             sequence, kinds, error = yf_tx_check.align(recovered, known, accepted)
             report.check(error is None, "segment %d %s: %s" % (number, NAMES[role], error))
             consumed = kinds.count("host")
+            zeros[role] = [index for index, kind in enumerate(kinds) if kind == "zero"]
             fill = list(accepted[consumed:])
             sequences[role] = np.array(sequence + fill, dtype=np.uint8).reshape(-1, tx.BEAT_W)
             print("segment %d %s: %d line beats, %d host beats on the line, %d zero beats" % (
                 number, NAMES[role], len(cycles), consumed, kinds.count("zero")))
             report.check(consumed > 0, "segment %d %s: no accepted host beat reached the line" % (
                 number, NAMES[role]))
+
+        report.check(zeros["p"] == zeros["s"], "segment %d: the instances put zero beats at "
+                     "different host beat positions" % number)
 
         expected = dict(zip(ROLES, gang.pair_lines(sequences["p"], sequences["s"], len(cycles))))
         for role in ROLES:
