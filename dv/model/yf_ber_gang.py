@@ -136,7 +136,7 @@ def main():
     print("%s point, %d streams of %d block rows per trial, %d trials per point, the "
           "secondary's line %.1f dB below the primary's" % (
               options.variant, STREAMS, ROWS, options.trials, OFFSET_DB), flush=True)
-    shared = check_share()
+    balanced = check_share()
 
     jobs = [(point, options.variant, 7_000_000 + int(round(point * 100)) * 100 + number)
             for point in options.points for number in range(options.trials)]
@@ -166,9 +166,9 @@ def main():
     bits = sum(int(totals[p]["pair_p"][0]) for p in options.points)
     print("")
     print("%d information bits per decoder input over all points" % bits)
-    print("component share check: %s" % ("PASS" if shared else "FAIL"))
+    print("component share check: %s" % ("PASS" if balanced else "FAIL"))
     print("run time %.0f s" % (time.time() - begin))
-    return 0 if shared else 1
+    return 0 if balanced else 1
 
 
 if __name__ == "__main__":
