@@ -475,3 +475,89 @@ covers it.
        replays the trial in both variants (``doc/decoder.rst`` section 7.6).
        ``make ber-window BER_ARGS="--workers 2"`` passes over all 12
        points with the row counted as miscorrected and no missed row.
+
+6. Review of the 800G gang
+==========================
+
+The gang of two instances changes the architecture, so its plan was reviewed
+in the same way before any design work. The reviewer recomputed the deskew
+depth, the widths of the link and the latency and recovery budgets, which
+held, and worked cases through the plan in normal operation, at the limits,
+with errors and with mode changes. The findings are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - Exchanging lane 1 between the lines spreads no code, because each
+       lane is a braided code of its own. With one line 1 dB worse, the
+       codes that see only that line fail as an instance alone on it would,
+       and the pair gains nothing.
+     - serious
+     - The bits of the odd block columns of both lanes are exchanged, so
+       the back row and the front columns of every component each put 64
+       bits on each line (interface section 11.3).
+     - ``yf_model.test_gang`` checks that every component of the pair has
+       128 bits on each line, and ``make ber-gang`` compares the pair with
+       the two instances alone on lines 1 dB apart.
+   * - G2
+     - A skew of one frame plus 10 beats pairs frame F of one line with
+       frame F-1 of the other, 10 beats apart. Both codes run across frames
+       and the descrambler restarts at each frame, so every host beat mixes
+       two frames, unflagged and with no cause raised.
+     - serious
+     - The pad carries a frame counter, equal on both lines, and the pair
+       locks only on equal counters. A difference counts as a lead beyond
+       the limit (interface section 11.4).
+     - ``gang_lead_frame`` delays the secondary's line by 1,200 beats and
+       expects no pair lock, the ``LEAD`` cause and no host beat, and
+       ``gang_lead_frame_relock`` brings the lead back and expects the
+       pair to lock. ``gang_rx_skew_frame`` checks the lead and the cause
+       at the unit.
+   * - G3
+     - With the host sink stalled and both output FIFOs at 40 beats, an RX
+       soft reset of the secondary empties its FIFO while the primary
+       keeps its 40. After the relock every 2048-bit beat joins beat j+40
+       of the primary with beat j of the secondary, unflagged.
+     - serious
+     - A stop of the pair receive direction empties both FIFOs in the same
+       cycle and counts their beats as drops. The pair top gives each
+       instance its host handshake only while the other can take part, so
+       neither takes or delivers a host beat alone (interface sections 11.1
+       and 11.5).
+     - ``gang_reset_secondary``, ``gang_reset_primary`` and
+       ``gang_reset_soft`` reset one instance or one direction in
+       mid-traffic with random sink backpressure and compare every
+       2048-bit beat with the model, with the ready and valid equality
+       assertions of ``yf_gang_pair`` on.
+   * - G4
+     - A soft reset of one direction counted as a pair state change stopped
+       both lines and flushed both receivers, so the far end lost lock for
+       about 2,940 cycles on a link that never had a fault.
+     - minor
+     - Pair events act by direction. A transmit stop of either instance
+       stops both transmit directions only, and a receive stop both receive
+       directions only (interface section 11.2).
+     - ``gang_events`` and ``gang_events_swap`` reset one direction of each
+       instance and check the other direction beat by beat against the
+       model, with no gap on the line and no gap or flag on the host.
+   * - G5
+     - Each decoder corrects bits of both lines, so with one line at a
+       pre-FEC BER of 2e-3 and the other clean both instances count about
+       1e-3, neither raises SD at 1.5e-3, and software cannot find the bad
+       line.
+     - minor
+     - Corrected ones and zeros, and with them SD and SF, are counted by
+       line. A decoder counts its even block columns for its own line and
+       returns the counts of its odd block columns to its partner
+       (interface section 11.7).
+     - ``gang_loopback`` injects errors at 2e-3 on the secondary's line
+       only and expects SD on the secondary alone, with the counters of
+       both instances equal to the model's counts by line.
