@@ -18,6 +18,12 @@ WAIVERS  ?= rtl/lint/yf_top.vlt
 # built units that yf_top does not instantiate yet, as top:list
 LINT_UNITS ?=
 
+# the companion top of two instances, and its list against the port list of
+# yf_top for the Verilator run
+PAIR_TOP       ?= yf_gang_pair
+PAIR_FILELIST  ?= rtl/yf_gang_pair.f
+PAIR_LINT_LIST ?= rtl/lint/yf_gang_pair.f
+
 # =============================================================================
 # Test options
 # =============================================================================
@@ -154,16 +160,21 @@ endif
 # =============================================================================
 # The Verilator and slang runs of the top and of each unit run side by side,
 # each into its own log, and the logs are printed in turn once all have ended.
+# The pair top is read whole by slang and against the port list of yf_top by
+# Verilator, which does not fit two whole instances in memory.
 lint:
 	@for tool in verilator slang; do \
 	  command -v $$tool > /dev/null || { echo "lint: $$tool not found"; exit 1; }; done
-	@for file in $(FILELIST) $(WAIVERS); do \
+	@for file in $(FILELIST) $(WAIVERS) $(PAIR_FILELIST) $(PAIR_LINT_LIST); do \
 	  test -f $$file || { echo "lint: missing $$file"; exit 1; }; done
 	@mkdir -p $(BUILD)/lint; rm -f $(BUILD)/lint/*.log; pids=(); names=(); \
 	start() { local name=$$1; shift; echo "lint: $$*"; \
 	  "$$@" > $(BUILD)/lint/$$name.log 2>&1 & pids+=($$!); names+=($$name); }; \
 	start verilator verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F $(FILELIST); \
 	start slang slang --top $(TOP) -Werror -F $(FILELIST); \
+	start $(PAIR_TOP).verilator verilator --lint-only -Wall --top-module $(PAIR_TOP) $(WAIVERS) \
+	  -F $(PAIR_LINT_LIST); \
+	start $(PAIR_TOP).slang slang --top $(PAIR_TOP) -Werror -F $(PAIR_FILELIST); \
 	for unit in $(LINT_UNITS); do \
 	  top=$${unit%%:*}; list=$${unit#*:}; \
 	  start $$top.verilator verilator --lint-only -Wall --top-module $$top $(WAIVERS) \
@@ -176,7 +187,7 @@ lint:
 	  echo "==== $${names[$$index]} $$result"; cat $(BUILD)/lint/$${names[$$index]}.log; \
 	done; \
 	(( failed == 0 )) || { echo "lint: $$failed of $${#pids[@]} runs failed"; exit 1; }
-	@echo "lint: $(TOP) $(foreach unit,$(LINT_UNITS),$(firstword $(subst :, ,$(unit)))) clean"
+	@echo "lint: $(TOP) $(PAIR_TOP) $(foreach unit,$(LINT_UNITS),$(firstword $(subst :, ,$(unit)))) clean"
 
 # =============================================================================
 # Simulation tests

@@ -13,3 +13,7 @@ lint_off -rule PINCONNECTEMPTY -file "*/top/yf_top.sv" -match "*o_words_*"
 // Each stage of the staircase issue pipeline reads only some fields of the
 // issue record.
 lint_off -rule UNUSEDSIGNAL -file "*/dec/yf_stc_win_*.sv" -match "*issue*"
+
+// The port list of yf_top for the lint of the pair top is named after its
+// module only in the build that uses it.
+lint_off -rule DECLFILENAME -file "*/lint/yf_top_ports.sv"
