@@ -29,6 +29,8 @@ export YF_SIM_BUILD YF_SIM_RUN YF_SIM_RANDOM_INIT
 ELAB_TOOL  := gatesyn
 ELAB_TOP   ?= yf_top
 ELAB_FILES ?= rtl/yf_top.f
+ELAB_PAIR_TOP   ?= yf_gang_pair
+ELAB_PAIR_FILES ?= rtl/yf_gang_pair.f
 ELAB_DIR   := build/elab
 ELAB_BOXES  = yf_clk_gate $(SYNTH_MACROS)
 ELAB_CELLS  = $(ELAB_DIR)/cells.sv
@@ -48,3 +50,11 @@ elab:
 	@if grep -E '^ERROR' $(ELAB_DIR)/lint.log; then \
 	  echo "elab: FAILED ($(ELAB_DIR)/lint.log)"; exit 1; fi
 	@echo "elab: $(ELAB_TOP) passed ($(ELAB_DIR)/lint.log)"
+	$(ELAB_TOOL) lint --top $(ELAB_PAIR_TOP) --rules chip --no-latches \
+	  --ours $(ELAB_CELLS) --empty-blackboxes --blackbox $(ELAB_TOP) $(addprefix --blackbox ,$(ELAB_BOXES)) \
+	  -F $(ELAB_PAIR_FILES) > $(ELAB_DIR)/pair.log 2>&1 \
+	  || { cat $(ELAB_DIR)/pair.log; echo "elab: FAILED ($(ELAB_DIR)/pair.log)"; exit 1; }
+	@grep -E '^Warning' $(ELAB_DIR)/pair.log || true
+	@if grep -E '^ERROR' $(ELAB_DIR)/pair.log; then \
+	  echo "elab: FAILED ($(ELAB_DIR)/pair.log)"; exit 1; fi
+	@echo "elab: $(ELAB_PAIR_TOP) with $(ELAB_TOP) as a box passed ($(ELAB_DIR)/pair.log)"
