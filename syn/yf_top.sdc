@@ -18,6 +18,10 @@ create_clock -name core_clk -period $clock_period [get_ports i_clk]
 # inputs, so the APB ports get 25 percent each and the read path keeps half
 # the period. Every minimum delay is 0, so hold is checked against an outside
 # flop clocked at the same edge.
+#
+# The gang link to the partner instance takes the stream budget. Every link
+# field leaves a register and enters one at the partner, so the wire between
+# the two instances keeps most of the period and needs no rule of its own.
 set stream_delay [expr {0.40 * $clock_period}]
 set apb_delay    [expr {0.25 * $clock_period}]
 
@@ -28,6 +32,7 @@ set stream_inputs [get_ports {
   i_rx_tready
   i_line_rx_valid
   i_line_rx_llr[*]
+  i_gang_link[*]
 }]
 
 set apb_inputs [get_ports {
@@ -49,6 +54,7 @@ set stream_outputs [get_ports {
   o_line_tx_valid
   o_line_tx_data[*]
   o_line_tx_pilot[*]
+  o_gang_link[*]
 }]
 
 set apb_outputs [get_ports {
