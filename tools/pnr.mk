@@ -26,7 +26,7 @@ PNR_PARAMETERS_yf_brd_win_hard.stage5    := -G MERGE_FRONT=0 -G MERGE_COLUMN=1
 
 PNR_UNITS ?= \
   yf_siso yf_bch_hd_word $(PNR_RXFRM_PARTS) yf_txfrm yf_ingress yf_regs \
-  yf_egress yf_ham_sd yf_bch_hd_stc yf_brd_enc yf_stc_enc \
+  yf_egress yf_ham_sd yf_bch_hd_stc yf_brd_enc yf_stc_enc yf_gang \
   $(PNR_STC_WIN_PARTS) $(PNR_BRD_WIN_PARTS)
 
 PNR_TOOL     := laypnr
