@@ -395,16 +395,19 @@ module yf_gang_rx
   // drives the pins of all 78 macros. Out of reset the buffer is written in
   // every cycle at the slot of the next own beat, so the own beat reaches
   // only the address registers. A cycle without a beat leaves a word in that
-  // free slot, which the next beat overwrites.
+  // free slot, which the next beat overwrites. The column registers carry
+  // keep, because synthesis otherwise joins registers that are equal from
+  // reset on and hangs every macro on one of them again.
   localparam ram_shape_e SHAPE = choose_shape(1'b0, WORD_W, DEPTH);
   localparam int unsigned COLUMN_W = shape_bits(SHAPE);
   localparam int unsigned COLUMNS = shape_columns(SHAPE, WORD_W);
   localparam int unsigned TILED_W = COLUMNS * COLUMN_W;
 
-  logic          [COLUMNS-1:0] column_read_r;
-  logic          [COLUMNS-1:0] column_write_r;
-  addr_t         [COLUMNS-1:0] column_read_addr_r;
-  addr_t         [COLUMNS-1:0] column_write_addr_r;
+  (* keep *) logic  [COLUMNS-1:0] column_read_r;
+  (* keep *) logic  [COLUMNS-1:0] column_write_r;
+  (* keep *) addr_t [COLUMNS-1:0] column_read_addr_r;
+  (* keep *) addr_t [COLUMNS-1:0] column_write_addr_r;
+
   logic          [TILED_W-1:0] write_tiled;
   logic          [TILED_W-1:0] read_tiled;
   brd_lane_llr_t               read_word;
