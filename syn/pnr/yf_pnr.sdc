@@ -35,11 +35,18 @@ set apb_delay    [expr {0.25 * $clock_period}]
 #                   27.3 ps
 #   yf_brd_win_stage4  make pnr-yf_brd_win_stage4, settings 863992d, routed,
 #                   skew 37.8 ps
+#   yf_gang         make pnr-yf_gang CORE_UTILIZATION=35, settings 62320f4,
+#                   routed, skew 169.2 ps
+#
+# The deskew macros of yf_gang are the earliest sinks of its tree, some 160 ps
+# ahead of its registers, so its margin exceeds its latency and its credit is
+# negative. It gets more hold cells from this row than from the default.
 set tree_bc {
   yf_regs           {47.3  15.0}
   yf_rxfrm_words    {95.0  25.0}
   yf_rxfrm_shift    {111.7 30.0}
   yf_brd_win_stage4 {156.0 40.0}
+  yf_gang           {129.1 170.0}
 }
 
 set tree_unit yf_regs
