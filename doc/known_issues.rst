@@ -264,11 +264,12 @@ components were both decoded into other codewords.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - Twenty-four units and window parts of ``make pnr`` have been laid
+     - Twenty-five units and window parts of ``make pnr`` have been laid
        out, and the last run of each meets every sign-off condition with
-       its routed netlist proved equal to its RTL, but for two
-       (``syn/README.rst`` sections 9.5 and 9.6). ``yf_rxfrm_corr`` meets
-       setup at WC by 3.5 ps and hold at BC by 32.1 ps, but its proof gave
+       its routed netlist proved equal to its RTL, but for three
+       (``syn/README.rst`` sections 9.5 and 9.6), of which the gang shell
+       is given in the next item. ``yf_rxfrm_corr`` meets setup at WC by
+       3.5 ps and hold at BC by 32.1 ps, but its proof gave
        no answer within its wall budget of 3,600 s (``make
        pnr-yf_rxfrm_corr``). ``yf_brd_win_stage4`` meets setup by 25.2 ps
        after its batch and result set selects were registered (it missed
@@ -288,14 +289,38 @@ components were both decoded into other codewords.
        windows, decoders, top) is laid out by no run, and ``make pnr`` as
        one target has not been run. Parts this dominated by pins or port
        delay credits are better laid out inside their parent.
+   * - Gang shell layout
+     - ``yf_gang`` misses hold at BC in both of its layouts, which routed
+       every net without a violation and whose netlists were proved equal
+       to the RTL. The better run, on ``9605d5a`` with a core of 35 percent
+       (``make pnr-yf_gang CORE_UTILIZATION=35``), meets setup at WC by
+       15.0 ps and misses hold by 159.7 ps at 9,304 endpoints, nearly all
+       loaded straight from an input port: the write data of the deskew
+       macros from ``i_line_llr`` (4,579), the registers of the partner
+       link ``i_link`` (3,123) and those of the transmit line (1,510). The
+       first run, on ``e8ecd1a`` at 50 percent, missed hold by 135.7 ps and
+       setup by 6.1 ps on the reset. The clock pins of the 78 macros are the earliest sinks of the tree,
+       about 160 ps ahead of the registers, and the hold repair took back
+       the delay cells that these inputs need wherever the cells it moved
+       cost setup slack. The row of the unit's own tree in the layout
+       constraints credits its inputs with -40.9 ps, less than the default,
+       and would require 340 ps of hold delay on the decoder input bypass
+       from ``i_line_llr`` to ``o_dec_llr``, which keeps about 15 ps of
+       setup slack, so it cannot be met until the tree is balanced. Of the
+       link outputs, 27 bits (the pair and line fields and the transmit and
+       row valid bits) leave registers that synthesis shares with equal
+       registers of the unit's own pipeline, so these ports are loaded by
+       internal logic as well.
    * - Minimum port delays of layout
      - The minimum port delays assume that the register beyond a port sits
        on a tree with the latency and skew of the unit's own tree. In the
        block the tree is deeper and the two registers can sit on distant
        branches, so the margin holds only as far as the block's skew
        between them stays within it, which no run has measured. Only
-       ``yf_regs``, ``yf_rxfrm_words`` and ``yf_rxfrm_shift`` have their
-       own tree in the constraints. Every other unit takes the tree of
+       ``yf_regs``, ``yf_rxfrm_words``, ``yf_rxfrm_shift``,
+       ``yf_brd_win_stage4`` and ``yf_gang`` have their own tree in the
+       constraints, and that of ``yf_gang`` credits less than the default
+       (previous item). Every other unit takes the tree of
        ``yf_regs`` (47.3 ps at BC), so a deep tree such as that of
        ``yf_siso`` (171.0 ps) still takes most of its delay cells, and four
        small window parts have trees shallower than that credit, by up to
