@@ -44,6 +44,11 @@ module yf_apb_master
     o_pprot      = '0;
   end
 
+  function automatic int unsigned draw();
+    random_state = bfm_next(random_state);
+    return random_state;
+  endfunction
+
   always @(posedge i_clk) begin
     armed   <= 1'b1;
     rst_n_q <= i_rst_n;
@@ -73,9 +78,9 @@ module yf_apb_master
     o_penable = 1'b0;
     o_pwrite  = write;
     o_paddr   = addr;
-    o_pwdata  = write ? wdata : bfm_random(random_state);
+    o_pwdata  = write ? wdata : draw();
     o_pstrb   = write ? strb : 4'h0;
-    o_pprot   = 3'(bfm_random(random_state));
+    o_pprot   = 3'(draw());
     @(posedge i_clk);
 
     @(negedge i_clk);

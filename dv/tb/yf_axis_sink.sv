@@ -45,12 +45,17 @@ module yf_axis_sink
     if (file == 0) $fatal(1, "cannot open %s", path);
   end
 
+  function automatic int unsigned draw();
+    random_state = bfm_next(random_state);
+    return random_state;
+  endfunction
+
   // Ready changes on the falling edge, so the DUT samples it without a race.
   // Nothing is drawn before the first rising edge, because a four-state
   // simulator sees the clock start from X as a falling edge and Verilator
   // does not, which would shift the pattern by one cycle.
   always @(negedge i_clk) begin
-    if (armed) o_tready <= (bfm_random(random_state) % 100) < ready_percent;
+    if (armed) o_tready <= (draw() % 100) < ready_percent;
   end
 
   // ===========================================================================

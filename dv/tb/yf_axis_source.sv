@@ -71,15 +71,20 @@ module yf_axis_source
     if (file == 0) $fatal(1, "cannot open %s", path);
   end
 
+  function automatic int unsigned draw();
+    random_state = bfm_next(random_state);
+    return random_state;
+  endfunction
+
   function automatic beat_t random_beat();
     beat_t beat;
-    for (int word = 0; word < BEAT_W / 32; word++) beat[32*word+:32] = bfm_random(random_state);
+    for (int word = 0; word < BEAT_W / 32; word++) beat[32*word+:32] = draw();
     return beat;
   endfunction
 
   function automatic bit take_gap();
     if (gap_when_full && gap_budget == 0) return 1'b0;
-    if (gap_run < gap_max && (bfm_random(random_state) % 100) < gap_percent) begin
+    if (gap_run < gap_max && (draw() % 100) < gap_percent) begin
       gap_run++;
       if (gap_when_full) gap_budget--;
       return 1'b1;

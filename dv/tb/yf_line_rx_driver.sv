@@ -88,14 +88,19 @@ module yf_line_rx_driver
     if (log_file == 0) $fatal(1, "cannot open %s", path);
   endtask
 
+  function automatic int unsigned draw();
+    random_state = bfm_next(random_state);
+    return random_state;
+  endfunction
+
   function automatic llr_beat_t random_llrs();
     llr_beat_t value;
-    for (int word = 0; word < $bits(llr_beat_t) / 32; word++) value[32*word+:32] = bfm_random(random_state);
+    for (int word = 0; word < $bits(llr_beat_t) / 32; word++) value[32*word+:32] = draw();
     return value;
   endfunction
 
   function automatic bit take_gap();
-    if (gap_run < gap_max && (bfm_random(random_state) % 100) < gap_percent) begin
+    if (gap_run < gap_max && (draw() % 100) < gap_percent) begin
       gap_run++;
       return 1'b1;
     end

@@ -39,7 +39,12 @@ package yf_tb_pkg;
     return state == 0 ? 32'h6D2B_79F5 : state;
   endfunction
 
-  function automatic int unsigned bfm_random(inout int unsigned state);
+  // Each model steps its own state with this function and keeps the result.
+  // The state is not passed as an inout argument, because Verilator then made
+  // it a local of the drawing process that restarted from zero at every call
+  // in some builds, so that every draw was zero. A zero state is fatal.
+  function automatic int unsigned bfm_next(input int unsigned state);
+    if (state == 0) $fatal(1, "BFM random state is zero");
     state ^= state << 13;
     state ^= state >> 17;
     state ^= state << 5;
