@@ -189,16 +189,31 @@ components were both decoded into other codewords.
        Verilator 5.052 refuses to keep these tasks out of line, because
        they write variables of their module and drive the bus beside
        nonblocking assignments. A lower optimisation level of the C++
-       compile was not measured.
-   * - Testbench coverage setting
-     - Leaving the files of ``dv/tb`` out of the coverage instrumentation
-       (``coverage_off`` in ``dv/tb/yf_sim.vlt``) failed ``rx_clean``,
-       ``rx_backpressure`` and ``stc_rx_backpressure`` in the coverage
-       build: the host sink dropped no beat under backpressure and
-       ``rx_clean`` ran into its watchdog. The setting was taken out again.
-       The ready patterns of the bus-functional models are meant to be the
-       same in every build, so the cause, which has not been found, is a
-       weakness of the testbench or of the build.
+       compile was not measured. Leaving ``dv/tb`` out of the coverage
+       instrumentation takes only 0.6 MB off the 331.5 MB of C++ of the top,
+       and did not shorten the build beyond the spread of the load, so the
+       testbench stays instrumented (``dv/tests/README.rst`` section 5).
+   * - Random state of the models in Verilator
+     - The bus-functional models passed their random state to the draw
+       function as an ``inout`` argument. In the coverage build with
+       ``dv/tb`` left out of the instrumentation, Verilator 5.052 made that
+       state a local of the drawing process, which started from zero at
+       every call, and dropped its seeding, so every draw was zero. The line
+       driver then took three gaps before every beat, so ``rx_clean`` ran
+       into its watchdog, and the host sink was always ready, so
+       ``rx_backpressure`` and ``stc_rx_backpressure`` dropped nothing. The
+       design was not at fault. The models now step their state by value
+       and a zero state ends the run (``dv/tests/README.rst`` section 4).
+       The three tests and eleven variants of their patterns pass in both
+       simulators with the same host captures (section 6.5 there). The
+       C++ of the plain ``SIM=verilator`` build of ``tb_top`` with the old
+       models (``ee35af8``) holds the same locals, so the tests of
+       ``tb_top`` drew only zeros under ``make test SIM=verilator`` before,
+       which was read from the C++ and not run.
+       That of the instrumented build of ``make coverage`` keeps the four
+       states and seeds them, so CI was not affected. No other variable of
+       a module is passed as an ``inout`` argument in ``dv``, and only the
+       model state has the zero check.
    * - Coverage
      - ``make coverage`` is part of ``make check`` and fails below 90
        percent of the lines or branches of ``yf_top``. Over its 33 runs on
