@@ -691,6 +691,33 @@ module yf_gang_rx
       lead_lock_due |-> lock_now_d_r[LEAD_DELAY-1])
   else $error("yf_gang_rx: no pair lock where the rule gives one");
 
+  // The lead of the positions, taken by the formula of the interface and not
+  // from the lead pipeline, must flush a locked pair within LEAD_DELAY cycles
+  // of the pair view that it describes.
+  logic [GANG_COUNT_W-1:0] check_count_diff;
+  int                      check_lead;
+  logic                    check_beyond;
+
+  always_comb begin
+    check_count_diff = position_r[PRIMARY].count - position_r[SECONDARY].count;
+    check_lead = int'(position_r[PRIMARY].beat) - int'(position_r[SECONDARY].beat);
+    check_beyond = 1'b0;
+    if (check_count_diff == GANG_COUNT_W'(1)) begin
+      check_lead = check_lead + int'(BRD_FRAME_BEATS);
+    end else if (check_count_diff == '1) begin
+      check_lead = check_lead - int'(BRD_FRAME_BEATS);
+    end else if (check_count_diff != '0) begin
+      check_beyond = 1'b1;
+    end
+    check_beyond = position_r[PRIMARY].valid && position_r[SECONDARY].valid &&
+        (check_beyond || check_lead > int'(GANG_LEAD_MAX) || check_lead < -int'(GANG_LEAD_MAX));
+  end
+
+  a_lead_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      locked_r && check_beyond |-> ##[0:LEAD_DELAY-1] flush)
+  else $error("yf_gang_rx: lead beyond the limit without a flush of the pair");
+
   a_partner_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       kept_2_tag_r.valid && !flush |-> i_partner_xchg_valid)
