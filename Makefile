@@ -287,7 +287,7 @@ ber-stc:
 # must end with PASS. The longest proofs (FORMAL_FIRST) start first, so that
 # the short ones fill the other jobs beside them. A tree without proofs is an
 # error.
-FORMAL_FIRST := stc_win brd_win_rings bch_t2_stall
+FORMAL_FIRST := stc_win brd_win_rings gang_rx bch_t2_stall
 
 formal:
 	@command -v sby > /dev/null || { echo "formal: sby not found"; exit 1; }
