@@ -24,15 +24,15 @@
 #     overwrites a beat that it has not read.
 #   a_lead_flush: a lead beyond 32 beats of a locked pair flushes it within
 #     three cycles of the pair view that shows it.
-# Unbounded proofs by k-induction of depth 6, strengthened by the invariants
-# of gang_rx_invariants.svh, which are proved with them. control proves the
-# pair state, the positions, the lead and the buffer fill. data takes those as
-# assumptions and proves the buffer contents, the reads, the exchange and the
-# decoder beats. reach covers a pair lock (step 6), a flush of the locked
-# pair for another cause (step 7) and later decoder beats (step 11).
-# reach_lead covers a lead of +32 and -32 while locked (step 38) and a flush
-# by the lead (step 40), and checks from step 34, because fewer steps cannot
-# deliver 33 beats.
+# Unbounded proofs by k-induction, of depth 5 for control and 4 for data,
+# strengthened by the invariants of gang_rx_invariants.svh, which are proved
+# with them. control proves the pair state, the positions, the lead and the
+# buffer fill. data takes those as assumptions and proves the buffer
+# contents, the reads, the exchange and the decoder beats. reach covers a
+# pair lock (step 6), a flush of the locked pair for another cause (step 7)
+# and later decoder beats (step 11). reach_lead covers a lead of +32 and -32
+# while locked (step 38) and a flush by the lead (step 40), and checks from
+# step 34, because fewer steps cannot deliver 33 beats.
 #
 # The data is cut to the bits that carry tags. Each beat has a tag (marker,
 # line and an 8-bit sequence number) in LLRs 0 and 1 of units 0 and 1 of lane
@@ -56,9 +56,9 @@ reach_lead
 
 [options]
 control: mode prove
-control: depth 6
+control: depth 5
 data: mode prove
-data: depth 6
+data: depth 4
 reach: mode cover
 reach: depth 12
 reach_lead: mode cover
