@@ -296,7 +296,8 @@ module yf_brd_win_lane
   // ===========================================================================
   // Hard stages
   // ===========================================================================
-  bit_block_t [WIN_HARD_STAGES-1:0]                      merge_word;
+  bit_block_t                                            stage5_merge;
+  logic                                                  stage4_merge_load;
   logic       [WIN_HARD_STAGES-1:0][WIN_RESULT_SETS-1:0] hard_fail;
 
   yf_brd_win_stage4 u_stage4 (
@@ -313,7 +314,8 @@ module yf_brd_win_lane
       .i_front         (stage4_front),
       .i_decision      (decision_entries),
       .i_decision_pos  (i_pos.decision_read),
-      .i_merge         (merge_word[0]),
+      .i_merge         (hard_back_word[1][0]),
+      .i_merge_load    (stage4_merge_load),
       .o_engine_valid  (o_hard_valid[0]),
       .o_engine_word   (o_hard_word[0]),
       .i_engine_valid  (i_hard_valid[0]),
@@ -348,7 +350,7 @@ module yf_brd_win_lane
       .i_capture_set    (|(i_trip_set[S5][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE] &
                            i_trip[S5][WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE])),
       .i_next_write_set(write_set_next),
-      .i_merge(merge_word[1]),
+      .i_merge(stage5_merge),
       .o_back_write(hard_back_word[1]),
       .o_front_write(hard_front_word[1]),
       .o_fail(hard_fail[1])
@@ -358,28 +360,25 @@ module yf_brd_win_lane
   // Merge registers
   // ===========================================================================
   // Stage 4 front of column 0 takes the stage 5 back word written in beat 3 of
-  // the slot before its own write. Stage 5 back of column 1 takes the stage 4
-  // front word written two to three slots earlier, so it keeps two, one per
-  // parity of the writer's slot.
-  bit_block_t                       merge_back_r;
+  // the slot before its own write. Its register sits in stage 4, so that no
+  // path passes that stage from port to port. Stage 5 back of column 1 takes
+  // the stage 4 front word written two to three slots earlier, so it keeps
+  // two, one per parity of the writer's slot.
   bit_block_t [WIN_RESULT_SETS-1:0] merge_front_r;
+
+  assign stage4_merge_load = phase[3] && !i_pos.hard_back_write5.history;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_time.flush) begin
-      merge_back_r  <= '0;
       merge_front_r <= '0;
     end else if (beat) begin
-      if (phase[3] && !i_pos.hard_back_write5.history) begin
-        merge_back_r <= hard_back_word[1][0];
-      end
       if (phase[0] && !i_pos.hard_front_write4[1].history) begin
         merge_front_r[write_set] <= hard_front_word[0][1];
       end
     end
   end
 
-  assign merge_word[0] = merge_back_r;
-  assign merge_word[1] = merge_front_r[i_time.parity];
+  assign stage5_merge = merge_front_r[i_time.parity];
 
   // ===========================================================================
   // Egress

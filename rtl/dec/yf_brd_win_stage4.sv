@@ -20,6 +20,7 @@ module yf_brd_win_stage4
     input  bit_block_t     [WIN_DECISION_ENTRIES-1:0] i_decision,
     input  ring_row_t                                 i_decision_pos,
     input  bit_block_t                                i_merge,
+    input  logic                                      i_merge_load,
     output logic                                      o_engine_valid,
     output bit_component_t [         WIN_ENGINES-1:0] o_engine_word,
     input  logic           [         WIN_ENGINES-1:0] i_engine_valid,
@@ -96,6 +97,21 @@ module yf_brd_win_stage4
   end
 
   // ===========================================================================
+  // Merge register
+  // ===========================================================================
+  // The stage 5 back word of column 0 is captured here rather than in the lane,
+  // so that the merge into the front write starts at a register of this stage.
+  bit_block_t merge_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      merge_r <= '0;
+    end else if (i_beat && i_merge_load) begin
+      merge_r <= i_merge;
+    end
+  end
+
+  // ===========================================================================
   // Hard stage
   // ===========================================================================
   yf_brd_win_hard #(
@@ -121,7 +137,7 @@ module yf_brd_win_stage4
       .i_capture_set    (|(i_trip_set[WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE] &
                            i_trip[WIN_HARD_CAPTURE+WIN_BATCHES-1:WIN_HARD_CAPTURE])),
       .i_next_write_set(i_next_write_set),
-      .i_merge(i_merge),
+      .i_merge(merge_r),
       .o_back_write(o_back_write),
       .o_front_write(o_front_write),
       .o_fail(o_fail)
