@@ -1,3 +1,4 @@
+yf_rxfrm_corr_slice.sv
 yf_rxfrm_corr.sv
 yf_rxfrm_find.sv
 yf_rxfrm_lock.sv

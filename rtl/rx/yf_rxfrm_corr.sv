@@ -27,33 +27,6 @@ module yf_rxfrm_corr
   localparam int unsigned PREV_W = BEAT_W - FIRST_LLR;  // 127
   localparam int unsigned WINDOW_W = PREV_W + BEAT_W;
 
-  localparam int unsigned QUARTERS = 4;
-  localparam int unsigned QUARTER_W = FAW_W / QUARTERS;  // 32
-  localparam int unsigned QCOUNT_W = $clog2(QUARTER_W + 1);  // 6
-  localparam int unsigned EXCESS_W = 9;
-
-  typedef logic [QUARTERS-1:0][QCOUNT_W-1:0] quarter_counts_t;
-
-  function automatic logic [QCOUNT_W-1:0] count_ones(input logic [QUARTER_W-1:0] bits);
-    logic [15:0][1:0] pairs;
-    logic [ 7:0][2:0] fours;
-    logic [ 3:0][3:0] eights;
-    logic [ 1:0][4:0] sixteens;
-    for (int i = 0; i < 16; i++) begin
-      pairs[i] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
-    end
-    for (int i = 0; i < 8; i++) begin
-      fours[i] = {1'b0, pairs[2*i]} + {1'b0, pairs[2*i+1]};
-    end
-    for (int i = 0; i < 4; i++) begin
-      eights[i] = {1'b0, fours[2*i]} + {1'b0, fours[2*i+1]};
-    end
-    for (int i = 0; i < 2; i++) begin
-      sixteens[i] = {1'b0, eights[2*i]} + {1'b0, eights[2*i+1]};
-    end
-    return {1'b0, sixteens[0]} + {1'b0, sixteens[1]};
-  endfunction
-
   // ===========================================================================
   // Previous beat
   // ===========================================================================
@@ -77,10 +50,8 @@ module yf_rxfrm_corr
   end
 
   // ===========================================================================
-  // Mismatch bits
+  // Window
   // ===========================================================================
-  // A zero LLR is non-positive and has a clear sign bit, so it mismatches
-  // either FAW value.
   logic [WINDOW_W-1:0] window_sign;
   logic [WINDOW_W-1:0] window_nonpositive;
 
@@ -88,33 +59,12 @@ module yf_rxfrm_corr
   assign window_nonpositive = {i_nonpositive, prev_nonpositive_r};
 
   // ===========================================================================
-  // Quarter counts
+  // Start of a run
   // ===========================================================================
-  // The counts of all positions are loops in one block rather than generate
-  // instances, so that Verilator builds one loop instead of inlining the
-  // count 4096 times. The logic per position is the same.
-  quarter_counts_t quarter_nxt[BEAT_W];
-  quarter_counts_t quarter_r  [BEAT_W];
-  logic            valid_1_r;
-  logic            edge_1_r;
-
-  always_comb begin
-    for (int p = 0; p < BEAT_W; p++) begin
-      for (int q = 0; q < QUARTERS; q++) begin
-        logic [QUARTER_W-1:0] pattern;
-        logic [QUARTER_W-1:0] mismatch;
-
-        pattern  = FAW[q*QUARTER_W+:QUARTER_W];
-        mismatch = (pattern & ~window_sign[p+q*QUARTER_W+:QUARTER_W]) |
-            (~pattern & window_nonpositive[p+q*QUARTER_W+:QUARTER_W]);
-        quarter_nxt[p][q] = count_ones(mismatch);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    quarter_r <= quarter_nxt;
-  end
+  logic       valid_1_r;
+  logic       edge_1_r;
+  logic [7:0] allowance_r;
+  logic       valid_2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -126,36 +76,6 @@ module yf_rxfrm_corr
     end
   end
 
-  // ===========================================================================
-  // Tolerance compare
-  // ===========================================================================
-  // The sum of the four counts and 255 - tolerance carries into bit 8
-  // exactly when the count exceeds the tolerance.
-  logic [       7:0] allowance_r;
-  logic [BEAT_W-1:0] match_nxt;
-  logic [BEAT_W-1:0] match_r;
-  logic              valid_2_r;
-
-  always_ff @(posedge i_clk) begin
-    allowance_r <= ~{1'b0, i_tolerance};
-  end
-
-  // Positions below FAW_REACH lie in the previous beat, which does not exist
-  // for the first beat after a start.
-  always_comb begin
-    for (int p = 0; p < BEAT_W; p++) begin
-      logic [EXCESS_W-1:0] excess;
-
-      excess = EXCESS_W'(quarter_r[p][0]) + EXCESS_W'(quarter_r[p][1]) +
-          EXCESS_W'(quarter_r[p][2]) + EXCESS_W'(quarter_r[p][3]) + EXCESS_W'(allowance_r);
-      match_nxt[p] = !excess[EXCESS_W-1] && (p >= FAW_REACH || !edge_1_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    match_r <= match_nxt;
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       valid_2_r <= 1'b0;
@@ -164,8 +84,31 @@ module yf_rxfrm_corr
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    allowance_r <= ~{1'b0, i_tolerance};
+  end
+
+  // ===========================================================================
+  // Correlators
+  // ===========================================================================
+  // Positions below FAW_REACH lie in the previous beat, which does not exist
+  // for the first beat after a start.
+  for (genvar p = 0; p < BEAT_W; p++) begin : g_position
+    logic in_reach;
+
+    assign in_reach = (p >= FAW_REACH) || !edge_1_r;
+
+    yf_rxfrm_corr_slice u_slice (
+        .i_clk        (i_clk),
+        .i_sign       (window_sign[p+:FAW_W]),
+        .i_nonpositive(window_nonpositive[p+:FAW_W]),
+        .i_allowance  (allowance_r),
+        .i_enable     (in_reach),
+        .o_match      (o_match[p])
+    );
+  end
+
   assign o_valid = valid_2_r;
-  assign o_match = match_r;
 
   // ===========================================================================
   // Assertions
