@@ -59,7 +59,8 @@ EQUIV_GATED_yf_bch_hd_stc  = 1
 # Together these proofs cover the netlist of that run, not the flat netlist
 # that make synth-units or make synth writes for the unit.
 EQUIV_PARTS_yf_siso  := yf_siso_lrp yf_siso_rank yf_siso_metric yf_siso_compete
-EQUIV_PARTS_yf_rxfrm := yf_rxfrm_corr yf_rxfrm_find yf_rxfrm_lock yf_rxfrm_shift yf_rxfrm_pilot yf_rxfrm_words
+EQUIV_PARTS_yf_rxfrm := yf_rxfrm_corr yf_rxfrm_corr_slice yf_rxfrm_find yf_rxfrm_lock yf_rxfrm_shift yf_rxfrm_pilot \
+                        yf_rxfrm_words
 EQUIV_FILES_yf_rxfrm  = $(SYNTH_SOURCE)/$(FILELIST)
 
 # The lane keeps its stages in make synth already, so its proof takes the
