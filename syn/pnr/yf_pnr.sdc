@@ -33,13 +33,13 @@ set apb_delay    [expr {0.25 * $clock_period}]
 #                   stage, skew 24.4 ps
 #   yf_rxfrm_shift  make pnr-yf_rxfrm_shift, settings af87829, routed, skew
 #                   27.3 ps
-#   yf_brd_win_stage4  make pnr-yf_brd_win_stage4, settings 863992d, routed,
-#                   skew 37.8 ps
+#   yf_brd_win_stage4  make pnr-yf_brd_win_stage4 on the merge register of
+#                   e2c9534, settings 62320f4, routed, skew 43.1 ps
 set tree_bc {
   yf_regs           {47.3  15.0}
   yf_rxfrm_words    {95.0  25.0}
   yf_rxfrm_shift    {111.7 30.0}
-  yf_brd_win_stage4 {156.0 40.0}
+  yf_brd_win_stage4 {139.4 45.0}
 }
 
 set tree_unit yf_regs
