@@ -13,8 +13,8 @@ module yf_rxfrm_corr_slice
     output logic             o_match
 );
 
-  // Verilator builds this module once and runs it at every position, instead
-  // of inlining the count 4096 times.
+  // Kept out of line in the Verilator build, so that the count is compiled
+  // once rather than inlined at each of the 4096 places.
   /* verilator no_inline_module */
 
   localparam int unsigned QUARTERS = 4;
