@@ -35,11 +35,14 @@ set apb_delay    [expr {0.25 * $clock_period}]
 #                   27.3 ps
 #   yf_brd_win_stage4  make pnr-yf_brd_win_stage4 on the merge register of
 #                   e2c9534, settings 62320f4, routed, skew 43.1 ps
+#   yf_egress       the flow of make pnr-yf_egress up to the clock tree
+#                   stage, settings e579a5f, skew 30.0 ps
 set tree_bc {
   yf_regs           {47.3  15.0}
   yf_rxfrm_words    {95.0  25.0}
   yf_rxfrm_shift    {111.7 30.0}
   yf_brd_win_stage4 {139.4 45.0}
+  yf_egress         {155.3 35.0}
 }
 
 set tree_unit yf_regs
