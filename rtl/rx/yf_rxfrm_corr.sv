@@ -93,18 +93,27 @@ module yf_rxfrm_corr
   // ===========================================================================
   // Positions below FAW_REACH lie in the previous beat, which does not exist
   // for the first beat after a start.
-  for (genvar p = 0; p < BEAT_W; p++) begin : g_position
-    logic in_reach;
+  localparam int unsigned SLICE_POSITIONS = 128;
+  localparam int unsigned SLICES = BEAT_W / SLICE_POSITIONS;
 
-    assign in_reach = (p >= FAW_REACH) || !edge_1_r;
+  logic [BEAT_W-1:0] in_reach;
 
-    yf_rxfrm_corr_slice u_slice (
+  always_comb begin
+    for (int p = 0; p < BEAT_W; p++) begin
+      in_reach[p] = (p >= FAW_REACH) || !edge_1_r;
+    end
+  end
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    yf_rxfrm_corr_slice #(
+        .POSITIONS(SLICE_POSITIONS)
+    ) u_slice (
         .i_clk        (i_clk),
-        .i_sign       (window_sign[p+:FAW_W]),
-        .i_nonpositive(window_nonpositive[p+:FAW_W]),
+        .i_sign       (window_sign[s*SLICE_POSITIONS+:SLICE_POSITIONS+FAW_W-1]),
+        .i_nonpositive(window_nonpositive[s*SLICE_POSITIONS+:SLICE_POSITIONS+FAW_W-1]),
         .i_allowance  (allowance_r),
-        .i_enable     (in_reach),
-        .o_match      (o_match[p])
+        .i_enable     (in_reach[s*SLICE_POSITIONS+:SLICE_POSITIONS]),
+        .o_match      (o_match[s*SLICE_POSITIONS+:SLICE_POSITIONS])
     );
   end
 

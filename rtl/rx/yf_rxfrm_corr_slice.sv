@@ -1,26 +1,26 @@
 // =============================================================================
-// yf_rxfrm_corr_slice.sv : FAW correlator of one beat position
+// yf_rxfrm_corr_slice.sv : FAW correlators of a run of beat positions
 // =============================================================================
 
 module yf_rxfrm_corr_slice
   import yf_pkg::*;
-(
-    input  logic             i_clk,
-    input  logic [FAW_W-1:0] i_sign,
-    input  logic [FAW_W-1:0] i_nonpositive,
-    input  logic [      7:0] i_allowance,
-    input  logic             i_enable,
-    output logic             o_match
+#(
+    parameter int unsigned POSITIONS = 128
+) (
+    input  logic                       i_clk,
+    input  logic [POSITIONS+FAW_W-2:0] i_sign,
+    input  logic [POSITIONS+FAW_W-2:0] i_nonpositive,
+    input  logic [                7:0] i_allowance,
+    input  logic [      POSITIONS-1:0] i_enable,
+    output logic [      POSITIONS-1:0] o_match
 );
-
-  // Kept out of line in the Verilator build, so that the count is compiled
-  // once rather than inlined at each of the 4096 places.
-  /* verilator no_inline_module */
 
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned QUARTER_W = FAW_W / QUARTERS;  // 32
   localparam int unsigned QCOUNT_W = $clog2(QUARTER_W + 1);  // 6
   localparam int unsigned EXCESS_W = 9;
+
+  typedef logic [QUARTERS-1:0][QCOUNT_W-1:0] quarter_counts_t;
 
   function automatic logic [QCOUNT_W-1:0] count_ones(input logic [QUARTER_W-1:0] bits);
     logic [15:0][1:0] pairs;
@@ -45,20 +45,24 @@ module yf_rxfrm_corr_slice
   // ===========================================================================
   // Quarter counts
   // ===========================================================================
-  // A zero LLR is non-positive and has a clear sign bit, so it mismatches
+  // The positions are a loop of more iterations than Verilator unrolls, so
+  // that it builds the count once per slice instead of once per position. A
+  // zero LLR is non-positive and has a clear sign bit, so it mismatches
   // either FAW value.
-  logic [QUARTERS-1:0][QCOUNT_W-1:0] quarter_nxt;
-  logic [QUARTERS-1:0][QCOUNT_W-1:0] quarter_r;
+  quarter_counts_t quarter_nxt[POSITIONS];
+  quarter_counts_t quarter_r  [POSITIONS];
 
   always_comb begin
-    for (int q = 0; q < QUARTERS; q++) begin
-      logic [QUARTER_W-1:0] pattern;
-      logic [QUARTER_W-1:0] mismatch;
+    for (int p = 0; p < POSITIONS; p++) begin
+      for (int q = 0; q < QUARTERS; q++) begin
+        logic [QUARTER_W-1:0] pattern;
+        logic [QUARTER_W-1:0] mismatch;
 
-      pattern  = FAW[q*QUARTER_W+:QUARTER_W];
-      mismatch = (pattern & ~i_sign[q*QUARTER_W+:QUARTER_W]) |
-          (~pattern & i_nonpositive[q*QUARTER_W+:QUARTER_W]);
-      quarter_nxt[q] = count_ones(mismatch);
+        pattern  = FAW[q*QUARTER_W+:QUARTER_W];
+        mismatch = (pattern & ~i_sign[p+q*QUARTER_W+:QUARTER_W]) |
+            (~pattern & i_nonpositive[p+q*QUARTER_W+:QUARTER_W]);
+        quarter_nxt[p][q] = count_ones(mismatch);
+      end
     end
   end
 
@@ -71,14 +75,21 @@ module yf_rxfrm_corr_slice
   // ===========================================================================
   // The sum of the four counts and 255 - tolerance carries into bit 8
   // exactly when the count exceeds the tolerance.
-  logic [EXCESS_W-1:0] excess;
-  logic                match_r;
+  logic [POSITIONS-1:0] match_nxt;
+  logic [POSITIONS-1:0] match_r;
 
-  assign excess = EXCESS_W'(quarter_r[0]) + EXCESS_W'(quarter_r[1]) +
-      EXCESS_W'(quarter_r[2]) + EXCESS_W'(quarter_r[3]) + EXCESS_W'(i_allowance);
+  always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      logic [EXCESS_W-1:0] excess;
+
+      excess = EXCESS_W'(quarter_r[p][0]) + EXCESS_W'(quarter_r[p][1]) +
+          EXCESS_W'(quarter_r[p][2]) + EXCESS_W'(quarter_r[p][3]) + EXCESS_W'(i_allowance);
+      match_nxt[p] = !excess[EXCESS_W-1] && i_enable[p];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    match_r <= !excess[EXCESS_W-1] && i_enable;
+    match_r <= match_nxt;
   end
 
   assign o_match = match_r;
