@@ -128,8 +128,9 @@ components were both decoded into other codewords.
        port path through the batch select of stage 4. The hard stages now
        register that select per engine and column, and every soft and hard
        stage registers its result set select per row, and the layouts of
-       stage 4 and stage 5 meet setup with them (+25.2 and +206.7 ps at WC,
-       ``make pnr-yf_brd_win_stage4``, ``make
+       stage 4 and stage 5 meet setup with them (+25.2 and +206.7 ps at WC
+       on ``62320f4``, and stage 4 +2.0 ps with its merge register on
+       ``e579a5f``, ``make pnr-yf_brd_win_stage4``, ``make
        pnr-yf_brd_win_hard.stage5``). Synthesized again with them, the
        lane meets its layout estimate by 8 ps (``make
        synth-part-yf_brd_win_lane``), and its kept modules were not timed
@@ -179,6 +180,12 @@ components were both decoded into other codewords.
        set by bandwidth, since a soft word is read about every 9 slots and
        lives about 60. Storing what a stage reads, which would cut the
        reads, widened the fields and needed more macros.
+   * - Correlator slices in Verilator
+     - The framer correlators stand in eight slices for the proof by
+       parts. Verilated alone they give 2.1 MB of C++ against 0.4 MB as
+       one loop (``dv/tests/README.rst`` section 5). The coverage build of
+       the top, which ``make coverage`` runs in CI, has not been run with
+       them, so its time and memory are not measured.
    * - Verilator build
      - The coverage build of the top-level testbench took 1,676 s of wall
        time and 1,509 s of CPU time at 4.8 GB on two cores beside the
@@ -264,38 +271,49 @@ components were both decoded into other codewords.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - Twenty-four units and window parts of ``make pnr`` have been laid
+     - Twenty-five units and window parts of ``make pnr`` have been laid
        out, and the last run of each meets every sign-off condition with
-       its routed netlist proved equal to its RTL, but for two
-       (``syn/README.rst`` sections 9.5 and 9.6). ``yf_rxfrm_corr`` meets
-       setup at WC by 3.5 ps and hold at BC by 32.1 ps, but its proof gave
-       no answer within its wall budget of 3,600 s (``make
-       pnr-yf_rxfrm_corr``). ``yf_brd_win_stage4`` meets setup by 25.2 ps
-       after its batch and result set selects were registered (it missed
-       by 89.4 ps and then 49.0 ps), and misses hold at BC by 0.2 ps on the
-       merge path from ``i_merge`` to ``o_front_write``, which passes the
-       stage by gates alone and must take twice the skew margin of the
-       minimum port delays (``make pnr-yf_brd_win_stage4
-       CORE_UTILIZATION=16``). Not laid out: the soft stages, whose 81,949
+       its routed netlist proved equal to its RTL, but for
+       ``yf_rxfrm_corr`` (``syn/README.rst`` sections 9.5 and 9.6). Its
+       run meets setup at WC by 3.5 ps and hold at BC by 32.1 ps, but the
+       proof of its flat routed netlist gave no answer within 3,600 s
+       (``make pnr-yf_rxfrm_corr``), and it has not been laid out again
+       since its correlators became slices. ``yf_brd_win_stage4`` now
+       keeps the merge register of column 0 and meets setup by 2.0 ps and
+       hold by 4.5 ps (``make pnr-yf_brd_win_stage4 CORE_UTILIZATION=16``
+       on ``e579a5f``). Its worst setup and hold paths lead from
+       ``i_decision`` through the H select to ``o_engine_word`` with no
+       register, so they take twice the skew margin of the minimum port
+       delays, and the 2.0 ps of setup slack leaves little room for a
+       change there. ``yf_egress`` meets setup by 319.0 ps and hold by
+       16.3 ps with its own tree in the constraints (``make
+       pnr-yf_egress`` on ``9564456``), with 82,931 hold buffers among
+       its 226,071 cells. Its RTL is being changed for a new feature, so
+       the run holds for that commit only. Not laid out: the soft stages, whose 81,949
        pins need a die of 684 um alone (stage 3 stopped for memory in the
-       clock tree stage, with a tree of 825 ps), ``yf_egress`` (stopped in
-       hold repair with the tree credit of ``yf_regs``, 21,010 endpoints
-       short by up to 238 ps), the bank array of a braided lane (146,549
-       ports exceed the pin positions of its die), and the banks, decode
-       and final parts of the staircase window (each stopped at the 8 GiB
-       address space of a run, in global placement or the clock tree
-       stage). The logic around the units (framer shell, lane shell,
-       windows, decoders, top) is laid out by no run, and ``make pnr`` as
-       one target has not been run. Parts this dominated by pins or port
-       delay credits are better laid out inside their parent.
+       clock tree stage, with a tree of 825 ps), the bank array of a
+       braided lane (146,549 ports exceed the pin positions of its die),
+       and the banks, decode and final parts of the staircase window (each
+       stopped at the 8 GiB address space of a run, in global placement or
+       the clock tree stage). The logic around the units (framer shell,
+       lane shell, windows, decoders, top) is laid out by no run, and
+       ``make pnr`` as one target has not been run. Parts this dominated
+       by pins or port delay credits are better laid out inside their
+       parent.
    * - Minimum port delays of layout
      - The minimum port delays assume that the register beyond a port sits
        on a tree with the latency and skew of the unit's own tree. In the
        block the tree is deeper and the two registers can sit on distant
        branches, so the margin holds only as far as the block's skew
        between them stays within it, which no run has measured. Only
-       ``yf_regs``, ``yf_rxfrm_words`` and ``yf_rxfrm_shift`` have their
-       own tree in the constraints. Every other unit takes the tree of
+       ``yf_regs``, ``yf_rxfrm_words``, ``yf_rxfrm_shift``,
+       ``yf_brd_win_stage4`` and ``yf_egress`` have their own tree in the
+       constraints. A tree moves from run to run: the tree of stage 4 came
+       out 16.6 ps earlier on the merge register than the entry that it
+       replaced, with a skew 5.3 ps larger, and that of ``yf_egress`` 9.0 ps earlier
+       after routing than at the clock tree stage where it was read, so
+       its credit exceeds the routed tree less its skew by 5.5 ps, which
+       its hold slack of 16.3 ps covers. Every other unit takes the tree of
        ``yf_regs`` (47.3 ps at BC), so a deep tree such as that of
        ``yf_siso`` (171.0 ps) still takes most of its delay cells, and four
        small window parts have trees shallower than that credit, by up to
@@ -358,10 +376,17 @@ components were both decoded into other codewords.
        equiv-yf_brd_win_lane``, the lane on ``47d9e27`` with 16 GiB for
        the checker of its two soft variants). For ``yf_siso`` that is a netlist
        synthesized again with its parts kept, so the flat netlist of ``make
-       synth-part-yf_siso`` is not proved. ``yf_rxfrm`` is not proved. Its
-       shell and five of its six parts are, but the proof of
-       ``yf_rxfrm_corr`` gave no verdict within 2,400 s (``make
-       equiv-yf_rxfrm``). The top has not been proved, because its netlist
+       synth-part-yf_siso`` is not proved. ``yf_rxfrm`` is proved by parts
+       in the same way, with its correlators as eight slices of 128
+       positions (``make equiv-yf_rxfrm`` on ``775537b``), whose slice took
+       1,870 s of the 2,400 s budget, so a loaded machine can run it out.
+       That proof predates the gang inputs of ``yf_rxfrm`` that the merge
+       of ``main`` brought. The flat correlator as one module gave no
+       verdict, synthesized or routed, so the flat netlists of ``make
+       synth-units`` and ``make pnr-yf_rxfrm_corr`` are not proved. The
+       lane was proved on ``47d9e27``, before stage 4 took the merge
+       register of column 0 from the lane shell, and has not been proved
+       again since. The top has not been proved, because its netlist
        holds every unit but the boxed parts flat. The proofs of units with
        a clock gate run without the control rule, so glitches and
        crossings there are unchecked, and the references of
