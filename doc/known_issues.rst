@@ -378,10 +378,10 @@ components were both decoded into other codewords.
        synthesized again with its parts kept, so the flat netlist of ``make
        synth-part-yf_siso`` is not proved. ``yf_rxfrm`` is proved by parts
        in the same way, with its correlators as eight slices of 128
-       positions (``make equiv-yf_rxfrm`` on ``775537b``), whose slice took
-       1,870 s of the 2,400 s budget, so a loaded machine can run it out.
-       That proof predates the gang inputs of ``yf_rxfrm`` that the merge
-       of ``main`` brought. The flat correlator as one module gave no
+       positions (``make equiv-yf_rxfrm`` on ``e25947d``). The slice took
+       1,870 s of the default budget of 2,400 s on ``775537b``, so that
+       run on ``e25947d`` was given 3,600 s (``EQUIV_WALL``), of which it
+       took 1,121 s. The flat correlator as one module gave no
        verdict, synthesized or routed, so the flat netlists of ``make
        synth-units`` and ``make pnr-yf_rxfrm_corr`` are not proved. The
        lane was proved on ``47d9e27``, before stage 4 took the merge
