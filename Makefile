@@ -302,7 +302,9 @@ ber-stc:
 # Formal proofs
 # =============================================================================
 # Every task of every proof runs as a job of its own, up to JOBS at once, and
-# must end with PASS. The longest proofs (FORMAL_FIRST) start first, so that
+# must end with PASS. Each task has a work folder of its own, because the
+# tasks of one file that share a prefix also share one status database, and
+# a task that starts with -f can remove it under another. The longest proofs (FORMAL_FIRST) start first, so that
 # the short ones fill the other jobs beside them. A tree without proofs is an
 # error.
 FORMAL_FIRST := stc_win brd_win_rings gang_rx bch_t2_stall
@@ -326,7 +328,7 @@ formal:
 	  local file=$${1%%:*} task=$${1#*:} name log; \
 	  name=$$(basename $$(dirname $$file))_$$(basename $$file .sby); \
 	  log=$(BUILD)/formal/$$name$${task:+_$$task}.log; \
-	  if (cd $$(dirname $$file) && TMPDIR=/tmp sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name \
+	  if (cd $$(dirname $$file) && TMPDIR=/tmp sby -f -d $(CURDIR)/$(BUILD)/formal/$$name$${task:+_$$task} \
 	        $$(basename $$file) $$task) > $$log 2>&1 \
 	     && grep -q 'DONE (PASS' $$log && ! grep -E 'DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)' $$log; then \
 	    echo "PASS" > $$log.status; \

@@ -139,12 +139,21 @@ module tb_yf_gang_rx;
     end
   end
 
+  // one draw of the valid pattern of line x
+  function automatic bit line_draw(input int x);
+    line_state[x] = bfm_next(line_state[x]);
+    return line_state[x] % 100 < valid_percent[x];
+  endfunction
+
   always @(posedge clk) begin
     line_fields_t fields;
     int unsigned  index;
 
-    if (source_run && bfm_random(source_state) % 100 < source_percent) begin
-      source_count++;
+    if (source_run) begin
+      source_state = bfm_next(source_state);
+      if (source_state % 100 < source_percent) begin
+        source_count++;
+      end
     end
 
     for (int x = 0; x < LINES; x++) begin
@@ -157,9 +166,7 @@ module tb_yf_gang_rx;
         slip_request[x] = 1'b0;
         need_first[x]   = 1'b1;
         fields.flush    = 1'b1;
-      end else if (!hold[x] && line_index[x] + skew[x] < source_count && bfm_random(
-              line_state[x]
-          ) % 100 < valid_percent[x]) begin
+      end else if (!hold[x] && line_index[x] + skew[x] < source_count && line_draw(x)) begin
         index = line_index[x];
         line_index[x]++;
         if (!line_locked[x] && index % FRAME == 0 && index / FRAME >= lock_frame[x]) begin
