@@ -6,34 +6,39 @@ module yf_axis_sink
   import yf_pkg::*;
   import yf_tb_pkg::*;
 #(
-    parameter int unsigned INSTANCE = 2
+    parameter int unsigned INSTANCE = 2,
+    parameter int unsigned HALVES   = 1
 ) (
-    input  logic   i_clk,
-    input  logic   i_rst_n,
-    input  longint i_cycle,
-    input  int     i_segment,
-    input  logic   i_tvalid,
-    output logic   o_tready,
-    input  beat_t  i_tdata,
-    input  logic   i_tuser
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  longint                   i_cycle,
+    input  int                       i_segment,
+    input  logic                     i_tvalid,
+    output logic                     o_tready,
+    input  logic [HALVES*BEAT_W-1:0] i_tdata,
+    input  logic [HALVES-1:0]        i_tuser
 );
 
   // ===========================================================================
   // Controls set by the test
   // ===========================================================================
   int unsigned ready_percent;
+  // A stop of the receive direction empties the output FIFO, so valid may
+  // fall without a transfer while the test allows it.
+  bit          drop_allowed;
 
   int unsigned received;
   int unsigned flagged;
   int unsigned stall_cycles;
 
-  int          file;
+  int          files   [HALVES];
   bit          armed;
   int unsigned random_state = bfm_seed(INSTANCE);
 
   initial begin
     string path;
     ready_percent = 100;
+    drop_allowed = 1'b0;
     received = 0;
     flagged = 0;
     stall_cycles = 0;
@@ -41,8 +46,10 @@ module yf_axis_sink
     o_tready = 1'b0;
     void'($value$plusargs("RX_READY_PCT=%d", ready_percent));
     if (!$value$plusargs("HOST_RX_FILE=%s", path)) path = "host_rx.hex";
-    file = $fopen(path, "w");
-    if (file == 0) $fatal(1, "cannot open %s", path);
+    for (int half = 0; half < HALVES; half++) begin
+      files[half] = $fopen(suffixed(path, half_suffix(HALVES, half)), "w");
+      if (files[half] == 0) $fatal(1, "cannot open %s", suffixed(path, half_suffix(HALVES, half)));
+    end
   end
 
   // Ready changes on the falling edge, so the DUT samples it without a race.
@@ -60,16 +67,18 @@ module yf_axis_sink
     armed <= 1'b1;
     if (armed && i_rst_n && i_tvalid === 1'b1) begin
       if (o_tready) begin
-        $fdisplay(file, "%0d %0d %b %h", i_segment, i_cycle, i_tuser, i_tdata);
+        for (int half = 0; half < HALVES; half++)
+          $fdisplay(files[half], "%0d %0d %b %h", i_segment, i_cycle, i_tuser[half],
+                    i_tdata[half*BEAT_W+:BEAT_W]);
         received <= received + 1;
-        if (i_tuser) flagged <= flagged + 1;
+        if (|i_tuser) flagged <= flagged + 1;
       end else begin
         stall_cycles <= stall_cycles + 1;
       end
     end
   end
 
-  final $fclose(file);
+  final foreach (files[half]) $fclose(files[half]);
 
   // ===========================================================================
   // Assertions
@@ -79,11 +88,13 @@ module yf_axis_sink
   else check(1'b0, $sformatf("o_rx_tvalid is unknown in cycle %0d", i_cycle));
 
   a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !o_tready |=> i_tvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || drop_allowed)
+    i_tvalid && !o_tready |=> i_tvalid)
   else check(1'b0, $sformatf("o_rx_tvalid dropped before the transfer in cycle %0d", i_cycle));
 
   a_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tvalid && !o_tready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || drop_allowed)
+    i_tvalid && !o_tready |=> $stable(
       i_tdata
   ) && $stable(
       i_tuser

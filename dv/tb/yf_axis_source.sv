@@ -6,15 +6,16 @@ module yf_axis_source
   import yf_pkg::*;
   import yf_tb_pkg::*;
 #(
-    parameter int unsigned INSTANCE = 1
+    parameter int unsigned INSTANCE = 1,
+    parameter int unsigned HALVES   = 1
 ) (
-    input  logic   i_clk,
-    input  logic   i_rst_n,
-    input  longint i_cycle,
-    input  int     i_segment,
-    output logic   o_tvalid,
-    input  logic   i_tready,
-    output beat_t  o_tdata
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  longint                     i_cycle,
+    input  int                         i_segment,
+    output logic                       o_tvalid,
+    input  logic                       i_tready,
+    output logic [HALVES*BEAT_W-1:0]   o_tdata
 );
 
   // ===========================================================================
@@ -36,7 +37,7 @@ module yf_axis_source
   int unsigned stall_cycles;
   int unsigned valid_cycles;
 
-  int          file;
+  int          files   [HALVES];
   logic        holding;
   int unsigned gap_run;
   int unsigned gap_budget;
@@ -67,13 +68,16 @@ module yf_axis_source
     if ($value$plusargs("TX_GAP_MAX=%d", value)) gap_max = value;
     if ($value$plusargs("TX_GAP_FULL=%d", value)) gap_when_full = value != 0;
     if (!$value$plusargs("HOST_FILE=%s", path)) path = "host.hex";
-    file = $fopen(path, "w");
-    if (file == 0) $fatal(1, "cannot open %s", path);
+    for (int half = 0; half < HALVES; half++) begin
+      files[half] = $fopen(suffixed(path, half_suffix(HALVES, half)), "w");
+      if (files[half] == 0) $fatal(1, "cannot open %s", suffixed(path, half_suffix(HALVES, half)));
+    end
   end
 
-  function automatic beat_t random_beat();
-    beat_t beat;
-    for (int word = 0; word < BEAT_W / 32; word++) beat[32*word+:32] = bfm_random(random_state);
+  function automatic logic [HALVES*BEAT_W-1:0] random_beat();
+    logic [HALVES*BEAT_W-1:0] beat;
+    for (int word = 0; word < HALVES * BEAT_W / 32; word++)
+      beat[32*word+:32] = bfm_random(random_state);
     return beat;
   endfunction
 
@@ -97,7 +101,8 @@ module yf_axis_source
     if (o_tvalid) valid_cycles <= valid_cycles + 1;
 
     if (transfer) begin
-      $fdisplay(file, "%0d %0d %h", i_segment, i_cycle, o_tdata);
+      for (int half = 0; half < HALVES; half++)
+        $fdisplay(files[half], "%0d %0d %h", i_segment, i_cycle, o_tdata[half*BEAT_W+:BEAT_W]);
       accepted <= accepted + 1;
       run_started <= 1'b1;
     end else if (o_tvalid) begin
@@ -118,7 +123,7 @@ module yf_axis_source
 
   always @(posedge i_clk) armed <= 1'b1;
 
-  final $fclose(file);
+  final foreach (files[half]) $fclose(files[half]);
 
   // ===========================================================================
   // Assertions

@@ -5,7 +5,9 @@
 module yf_line_monitor
   import yf_pkg::*;
   import yf_tb_pkg::*;
-(
+#(
+    parameter string FILE_SUFFIX = ""
+) (
     input logic         i_clk,
     input logic         i_rst_n,
     input longint       i_cycle,
@@ -45,6 +47,7 @@ module yf_line_monitor
     rst_n_q = 1'b0;
     armed = 1'b0;
     if (!$value$plusargs("LINE_FILE=%s", path)) path = "line.hex";
+    path = suffixed(path, FILE_SUFFIX);
     file = $fopen(path, "w");
     if (file == 0) $fatal(1, "cannot open %s", path);
   end

@@ -78,12 +78,15 @@ module yf_line_rx_driver
   end
 
   // The files are opened only by a receive test, so the other tests need none.
-  task automatic open_files();
+  // A paired testbench names both files itself.
+  task automatic open_files(input string source_path = "", input string log_path = "");
     string path;
-    if (!$value$plusargs("LINE_RX_FILE=%s", path)) path = "line_llr.hex";
+    path = source_path;
+    if (path == "" && !$value$plusargs("LINE_RX_FILE=%s", path)) path = "line_llr.hex";
     source = $fopen(path, "r");
     if (source == 0) $fatal(1, "cannot open %s", path);
-    if (!$value$plusargs("LINE_RX_LOG=%s", path)) path = "line_rx.log";
+    path = log_path;
+    if (path == "" && !$value$plusargs("LINE_RX_LOG=%s", path)) path = "line_rx.log";
     log_file = $fopen(path, "w");
     if (log_file == 0) $fatal(1, "cannot open %s", path);
   endtask

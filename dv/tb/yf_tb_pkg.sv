@@ -21,6 +21,24 @@ package yf_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Output files of the paired testbench
+  // ===========================================================================
+  // A model that serves one instance of a pair writes its file with _p or _s
+  // before the extension. A single instance keeps the plain name.
+  function automatic string half_suffix(input int unsigned halves, input int unsigned half);
+    if (halves < 2) return "";
+    return half == 0 ? "_p" : "_s";
+  endfunction
+
+  function automatic string suffixed(input string path, input string suffix);
+    for (int i = path.len() - 1; i >= 0; i--) begin
+      if (path[i] == "/") break;
+      if (path[i] == ".") return {path.substr(0, i - 1), suffix, path.substr(i, path.len() - 1)};
+    end
+    return {path, suffix};
+  endfunction
+
+  // ===========================================================================
   // BFM random numbers
   // ===========================================================================
   // Every bus-functional model draws from its own xorshift32 state instead of

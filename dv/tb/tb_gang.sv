@@ -1,0 +1,1380 @@
+// =============================================================================
+// tb_gang.sv : testbench of the 800G pair
+// =============================================================================
+
+module tb_gang;
+  import yf_pkg::*;
+  import yf_tb_pkg::*;
+
+  localparam int unsigned PRIMARY   = 0;
+  localparam int unsigned SECONDARY = 1;
+  localparam int unsigned SIDES     = 2;
+  localparam int unsigned PAIR_W    = SIDES * BEAT_W;
+
+  // A register change reaches the pair view two cycles later, and the
+  // exchange delays line TX by two more.
+  localparam int unsigned PAIR_VIEW_CYCLES  = 2;
+  localparam int unsigned EXCHANGE_CYCLES   = 2;
+  localparam int unsigned RESET_SKEW_CYCLES = 3;
+  localparam int unsigned RESET_CYCLES      = 4;
+
+  // ===========================================================================
+  // Clock, resets and cycle count
+  // ===========================================================================
+  logic   clk;
+  logic   rst_n;
+  logic   rst_n_secondary;
+  logic   rst_n_primary;
+  longint cycle;
+  int     segment;
+  longint watchdog_limit;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // The pair top has no reset of the primary alone, so it is forced onto the
+  // port of that instance.
+  logic side_rst_n[SIDES];
+  logic pair_rst_n;
+  assign side_rst_n[PRIMARY]   = rst_n & rst_n_primary;
+  assign side_rst_n[SECONDARY] = rst_n & rst_n_secondary;
+  assign pair_rst_n            = side_rst_n[PRIMARY] & side_rst_n[SECONDARY];
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                  apb_psel     [SIDES];
+  logic                  apb_penable  [SIDES];
+  logic                  apb_pwrite   [SIDES];
+  logic [APB_ADDR_W-1:0] apb_paddr    [SIDES];
+  logic [APB_DATA_W-1:0] apb_pwdata   [SIDES];
+  logic [           3:0] apb_pstrb    [SIDES];
+  logic [           2:0] apb_pprot    [SIDES];
+  logic [APB_DATA_W-1:0] apb_prdata   [SIDES];
+  logic                  apb_pready   [SIDES];
+  logic                  apb_pslverr  [SIDES];
+  logic                  irq          [SIDES];
+  logic                  tx_tvalid;
+  logic                  tx_tready;
+  logic [    PAIR_W-1:0] tx_tdata;
+  logic                  rx_tvalid;
+  logic                  rx_tready;
+  logic [    PAIR_W-1:0] rx_tdata;
+  logic [     SIDES-1:0] rx_tuser;
+  logic                  line_tx_valid[SIDES];
+  beat_t                 line_tx_data [SIDES];
+  symbol_mask_t          line_tx_pilot[SIDES];
+  logic                  line_rx_valid[SIDES];
+  llr_beat_t             line_rx_llr  [SIDES];
+
+  yf_gang_pair u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_rst_n_secondary (rst_n_secondary),
+      .i_apb_psel        (apb_psel[PRIMARY]),
+      .i_apb_penable     (apb_penable[PRIMARY]),
+      .i_apb_pwrite      (apb_pwrite[PRIMARY]),
+      .i_apb_paddr       (apb_paddr[PRIMARY]),
+      .i_apb_pwdata      (apb_pwdata[PRIMARY]),
+      .i_apb_pstrb       (apb_pstrb[PRIMARY]),
+      .i_apb_pprot       (apb_pprot[PRIMARY]),
+      .o_apb_prdata      (apb_prdata[PRIMARY]),
+      .o_apb_pready      (apb_pready[PRIMARY]),
+      .o_apb_pslverr     (apb_pslverr[PRIMARY]),
+      .i_apb2_psel       (apb_psel[SECONDARY]),
+      .i_apb2_penable    (apb_penable[SECONDARY]),
+      .i_apb2_pwrite     (apb_pwrite[SECONDARY]),
+      .i_apb2_paddr      (apb_paddr[SECONDARY]),
+      .i_apb2_pwdata     (apb_pwdata[SECONDARY]),
+      .i_apb2_pstrb      (apb_pstrb[SECONDARY]),
+      .i_apb2_pprot      (apb_pprot[SECONDARY]),
+      .o_apb2_prdata     (apb_prdata[SECONDARY]),
+      .o_apb2_pready     (apb_pready[SECONDARY]),
+      .o_apb2_pslverr    (apb_pslverr[SECONDARY]),
+      .o_irq             (irq[PRIMARY]),
+      .o_irq2            (irq[SECONDARY]),
+      .i_tx_tvalid       (tx_tvalid),
+      .o_tx_tready       (tx_tready),
+      .i_tx_tdata        (tx_tdata),
+      .o_rx_tvalid       (rx_tvalid),
+      .i_rx_tready       (rx_tready),
+      .o_rx_tdata        (rx_tdata),
+      .o_rx_tuser        (rx_tuser),
+      .o_line_tx_valid   (line_tx_valid[PRIMARY]),
+      .o_line_tx_data    (line_tx_data[PRIMARY]),
+      .o_line_tx_pilot   (line_tx_pilot[PRIMARY]),
+      .o_line2_tx_valid  (line_tx_valid[SECONDARY]),
+      .o_line2_tx_data   (line_tx_data[SECONDARY]),
+      .o_line2_tx_pilot  (line_tx_pilot[SECONDARY]),
+      .i_line_rx_valid   (line_rx_valid[PRIMARY]),
+      .i_line_rx_llr     (line_rx_llr[PRIMARY]),
+      .i_line2_rx_valid  (line_rx_valid[SECONDARY]),
+      .i_line2_rx_llr    (line_rx_llr[SECONDARY])
+  );
+
+  // host ports of each instance, for the checks of the pair
+  logic  half_tx_tready[SIDES];
+  logic  half_rx_tvalid[SIDES];
+  logic  half_rx_tuser [SIDES];
+  beat_t half_rx_tdata [SIDES];
+
+  assign half_tx_tready[PRIMARY]   = u_dut.u_primary.o_tx_tready;
+  assign half_tx_tready[SECONDARY] = u_dut.u_secondary.o_tx_tready;
+  assign half_rx_tvalid[PRIMARY]   = u_dut.u_primary.o_rx_tvalid;
+  assign half_rx_tvalid[SECONDARY] = u_dut.u_secondary.o_rx_tvalid;
+  assign half_rx_tuser[PRIMARY]    = u_dut.u_primary.o_rx_tuser;
+  assign half_rx_tuser[SECONDARY]  = u_dut.u_secondary.o_rx_tuser;
+  assign half_rx_tdata[PRIMARY]    = u_dut.u_primary.o_rx_tdata;
+  assign half_rx_tdata[SECONDARY]  = u_dut.u_secondary.o_rx_tdata;
+
+  // ===========================================================================
+  // Bus-functional models
+  // ===========================================================================
+  yf_apb_master #(
+      .INSTANCE(4)
+  ) u_apb_p (
+      .i_clk    (clk),
+      .i_rst_n  (side_rst_n[PRIMARY]),
+      .i_cycle  (cycle),
+      .o_psel   (apb_psel[PRIMARY]),
+      .o_penable(apb_penable[PRIMARY]),
+      .o_pwrite (apb_pwrite[PRIMARY]),
+      .o_paddr  (apb_paddr[PRIMARY]),
+      .o_pwdata (apb_pwdata[PRIMARY]),
+      .o_pstrb  (apb_pstrb[PRIMARY]),
+      .o_pprot  (apb_pprot[PRIMARY]),
+      .i_prdata (apb_prdata[PRIMARY]),
+      .i_pready (apb_pready[PRIMARY]),
+      .i_pslverr(apb_pslverr[PRIMARY])
+  );
+
+  yf_apb_master #(
+      .INSTANCE(6)
+  ) u_apb_s (
+      .i_clk    (clk),
+      .i_rst_n  (side_rst_n[SECONDARY]),
+      .i_cycle  (cycle),
+      .o_psel   (apb_psel[SECONDARY]),
+      .o_penable(apb_penable[SECONDARY]),
+      .o_pwrite (apb_pwrite[SECONDARY]),
+      .o_paddr  (apb_paddr[SECONDARY]),
+      .o_pwdata (apb_pwdata[SECONDARY]),
+      .o_pstrb  (apb_pstrb[SECONDARY]),
+      .o_pprot  (apb_pprot[SECONDARY]),
+      .i_prdata (apb_prdata[SECONDARY]),
+      .i_pready (apb_pready[SECONDARY]),
+      .i_pslverr(apb_pslverr[SECONDARY])
+  );
+
+  yf_axis_source #(
+      .INSTANCE(1),
+      .HALVES  (SIDES)
+  ) u_host (
+      .i_clk    (clk),
+      .i_rst_n  (pair_rst_n),
+      .i_cycle  (cycle),
+      .i_segment(segment),
+      .o_tvalid (tx_tvalid),
+      .i_tready (tx_tready),
+      .o_tdata  (tx_tdata)
+  );
+
+  yf_axis_sink #(
+      .INSTANCE(2),
+      .HALVES  (SIDES)
+  ) u_host_rx (
+      .i_clk    (clk),
+      .i_rst_n  (pair_rst_n),
+      .i_cycle  (cycle),
+      .i_segment(segment),
+      .i_tvalid (rx_tvalid),
+      .o_tready (rx_tready),
+      .i_tdata  (rx_tdata),
+      .i_tuser  (rx_tuser)
+  );
+
+  yf_line_monitor #(
+      .FILE_SUFFIX("_p")
+  ) u_line_p (
+      .i_clk    (clk),
+      .i_rst_n  (side_rst_n[PRIMARY]),
+      .i_cycle  (cycle),
+      .i_segment(segment),
+      .i_valid  (line_tx_valid[PRIMARY]),
+      .i_data   (line_tx_data[PRIMARY]),
+      .i_pilot  (line_tx_pilot[PRIMARY])
+  );
+
+  yf_line_monitor #(
+      .FILE_SUFFIX("_s")
+  ) u_line_s (
+      .i_clk    (clk),
+      .i_rst_n  (side_rst_n[SECONDARY]),
+      .i_cycle  (cycle),
+      .i_segment(segment),
+      .i_valid  (line_tx_valid[SECONDARY]),
+      .i_data   (line_tx_data[SECONDARY]),
+      .i_pilot  (line_tx_pilot[SECONDARY])
+  );
+
+  // The far end keeps sending while one instance is in reset, so the lines
+  // pause only for the reset of both.
+  yf_line_rx_driver #(
+      .INSTANCE(3)
+  ) u_line_rx_p (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_cycle(cycle),
+      .o_valid(line_rx_valid[PRIMARY]),
+      .o_llr  (line_rx_llr[PRIMARY])
+  );
+
+  yf_line_rx_driver #(
+      .INSTANCE(5)
+  ) u_line_rx_s (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_cycle(cycle),
+      .o_valid(line_rx_valid[SECONDARY]),
+      .o_llr  (line_rx_llr[SECONDARY])
+  );
+
+  // ===========================================================================
+  // Register values
+  // ===========================================================================
+  localparam logic [31:0] GANG_PRIMARY_ON   = (32'h1 << GANG_ENABLE) | (32'h1 << GANG_PRIMARY);
+  localparam logic [31:0] GANG_SECONDARY_ON = 32'h1 << GANG_ENABLE;
+
+  localparam logic [31:0] CTRL_TX_RUN  = 32'h1 << CTRL_TX_ENABLE;
+  localparam logic [31:0] CTRL_RX_RUN  = 32'h1 << CTRL_RX_ENABLE;
+  localparam logic [31:0] CTRL_BOTH    = CTRL_TX_RUN | CTRL_RX_RUN;
+  localparam logic [31:0] CTRL_LOOP    = CTRL_BOTH | (32'h1 << CTRL_LOOPBACK);
+  localparam logic [31:0] CTRL_TX_SOFT = 32'h1 << CTRL_TX_SOFT_RESET;
+  localparam logic [31:0] CTRL_RX_SOFT = 32'h1 << CTRL_RX_SOFT_RESET;
+  localparam logic [31:0] CTRL_STC     = 32'h1 << CTRL_MODE;
+
+  localparam logic [31:0] STATUS_PARTNER    = 32'h1 << GANG_STATUS_PARTNER;
+  localparam logic [31:0] STATUS_FORMED     = 32'h1 << GANG_STATUS_FORMED;
+  localparam logic [31:0] STATUS_LOCKED     = 32'h1 << GANG_STATUS_LOCKED;
+  localparam logic [31:0] STATUS_LEAD_VALID = 32'h1 << GANG_STATUS_LEAD_VALID;
+  localparam logic [31:0] STATUS_TX_RUN     = 32'h1 << GANG_STATUS_TX_RUN;
+  localparam logic [31:0] STATUS_RX_RUN     = 32'h1 << GANG_STATUS_RX_RUN;
+  localparam logic [31:0] STATUS_PAIR_ALL   = 32'h3F;
+
+  localparam logic [31:0] CAUSE_PARTNER = 32'h1 << GANG_INT_PARTNER;
+  localparam logic [31:0] CAUSE_LEAD    = 32'h1 << GANG_INT_LEAD;
+  localparam logic [31:0] CAUSE_FLUSH   = 32'h1 << GANG_INT_FLUSH;
+  localparam logic [31:0] CAUSE_LOCK    = 32'h1 << GANG_INT_LOCK;
+  localparam logic [31:0] CAUSES_ALL    = (32'h1 << GANG_INT_CAUSES) - 1;
+
+  localparam logic [31:0] INT_ALL       = (32'h1 << INT_CAUSES) - 1;
+  localparam logic [31:0] CNT_SNAPSHOT  = 32'h1;
+  localparam logic [31:0] CNT_CLEAR     = 32'h3;
+  localparam logic [31:0] INJECT_2E3    = (32'd8 << 24) | 32'd372;
+
+  localparam logic [APB_ADDR_W-1:0] ADDR_FIFO_DROPS_LO = REG_CNT_BASE + 8 * CNT_FIFO_DROPS;
+  localparam logic [APB_ADDR_W-1:0] ADDR_UNDERRUNS_LO  = REG_CNT_BASE + 8 * CNT_TX_UNDERRUNS;
+
+  int results;
+  int runs;
+
+  // ===========================================================================
+  // Register access of either instance
+  // ===========================================================================
+  function automatic string side_suffix(input int side);
+    return side == PRIMARY ? "_p" : "_s";
+  endfunction
+
+  function automatic string side_name(input int side);
+    return side == PRIMARY ? "primary" : "secondary";
+  endfunction
+
+  function automatic longint access_cycle(input int side);
+    return side == PRIMARY ? u_apb_p.access_cycle : u_apb_s.access_cycle;
+  endfunction
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reg_read(input int side, input logic [APB_ADDR_W-1:0] addr,
+                          output logic [31:0] data);
+    if (side == PRIMARY) u_apb_p.read(addr, data);
+    else u_apb_s.read(addr, data);
+  endtask
+
+  task automatic reg_expect(input int side, input string name, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [31:0] expected);
+    logic [31:0] data;
+    reg_read(side, addr, data);
+    check_equal($sformatf("%s %s", name, side_name(side)), data, expected);
+  endtask
+
+  // Every write goes to the results with its access phase, and CTRL and GANG
+  // also to the shadow from which the pair state is followed.
+  logic [31:0] ctrl_shadow[SIDES];
+  logic [31:0] gang_shadow[SIDES];
+
+  task automatic reg_write(input int side, input logic [APB_ADDR_W-1:0] addr,
+                           input logic [31:0] data);
+    if (side == PRIMARY) u_apb_p.write(addr, data);
+    else u_apb_s.write(addr, data);
+    $fdisplay(results, "apb_write%s %0d 0x%03h 0x%0h", side_suffix(side), access_cycle(side), addr,
+              data);
+    if (addr == REG_CTRL) ctrl_shadow[side] = data;
+    if (addr == REG_GANG) gang_shadow[side] = data & 32'h3;
+    pair_update(side, addr == REG_GANG, access_cycle(side) + 1);
+  endtask
+
+  task automatic write_both(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] primary_data,
+                            input logic [31:0] secondary_data);
+    fork
+      reg_write(PRIMARY, addr, primary_data);
+      reg_write(SECONDARY, addr, secondary_data);
+    join
+  endtask
+
+  // Both reads start together, so their access phases fall in one cycle and
+  // both see the same pair view.
+  task automatic read_both(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] data[SIDES]);
+    logic [31:0] primary_data;
+    logic [31:0] secondary_data;
+    fork
+      reg_read(PRIMARY, addr, primary_data);
+      reg_read(SECONDARY, addr, secondary_data);
+    join
+    check(u_apb_p.access_cycle == u_apb_s.access_cycle, $sformatf(
+          "reads of 0x%03h on both ports ended in cycles %0d and %0d", addr, u_apb_p.access_cycle,
+          u_apb_s.access_cycle));
+    data[PRIMARY]   = primary_data;
+    data[SECONDARY] = secondary_data;
+  endtask
+
+  task automatic log_register(input string key, input logic [APB_ADDR_W-1:0] addr);
+    logic [31:0] data[SIDES];
+    read_both(addr, data);
+    for (int side = 0; side < SIDES; side++)
+      $fdisplay(results, "%s%s %0d 0x%0h", key, side_suffix(side), access_cycle(side), data[side]);
+  endtask
+
+  task automatic log_gang_registers();
+    log_register("gang", REG_GANG);
+    log_register("gang_status", REG_GANG_STATUS);
+    log_register("gang_lead", REG_GANG_LEAD);
+    log_register("gang_int_status", REG_GANG_INT_STATUS);
+    log_register("gang_int_enable", REG_GANG_INT_ENABLE);
+    log_register("status", REG_STATUS);
+    log_register("int_status", REG_INT_STATUS);
+  endtask
+
+  typedef longint counts_t[COUNTERS];
+
+  task automatic log_counters(input int side, input string label, input logic [31:0] control,
+                              output counts_t values);
+    logic  [31:0] low;
+    logic  [31:0] high;
+    string        line;
+    reg_write(side, REG_CNT_CTRL, control);
+    line = $sformatf("counters%s %s %0d %0d", side_suffix(side), label, access_cycle(side),
+                     control[1]);
+    for (int n = 0; n < COUNTERS; n++) begin
+      reg_read(side, REG_CNT_BASE + APB_ADDR_W'(8 * n), low);
+      reg_read(side, REG_CNT_BASE + APB_ADDR_W'(8 * n + 4), high);
+      check(high[31:16] == '0, $sformatf("counter %0d of the %s: high word bits 31:16 are not zero",
+                                         n, side_name(side)));
+      values[n] = longint'({high[15:0], low});
+      line = {line, $sformatf(" %0d", values[n])};
+    end
+    $fdisplay(results, "%s", line);
+  endtask
+
+  task automatic log_counters_both(input string label, input logic [31:0] control,
+                                   output counts_t values[SIDES]);
+    counts_t primary_values;
+    counts_t secondary_values;
+    fork
+      log_counters(PRIMARY, label, control, primary_values);
+      log_counters(SECONDARY, label, control, secondary_values);
+    join
+    values[PRIMARY]   = primary_values;
+    values[SECONDARY] = secondary_values;
+  endtask
+
+  task automatic clear_causes();
+    fork
+      begin
+        reg_write(PRIMARY, REG_GANG_INT_STATUS, CAUSES_ALL);
+        reg_write(PRIMARY, REG_INT_STATUS, INT_ALL);
+      end
+      begin
+        reg_write(SECONDARY, REG_GANG_INT_STATUS, CAUSES_ALL);
+        reg_write(SECONDARY, REG_INT_STATUS, INT_ALL);
+      end
+    join
+    for (int side = 0; side < SIDES; side++) begin
+      $fdisplay(results, "gang_int_clear%s %0d 0x%0h", side_suffix(side), access_cycle(side) - 2,
+                CAUSES_ALL);
+      $fdisplay(results, "int_clear%s %0d", side_suffix(side), access_cycle(side));
+    end
+  endtask
+
+  // GANG_STATUS of both instances read in one cycle, equal and as expected
+  // under the mask
+  task automatic expect_pair_status(input string when, input logic [31:0] mask,
+                                    input logic [31:0] expected, output logic [31:0] status);
+    logic [31:0] data[SIDES];
+    read_both(REG_GANG_STATUS, data);
+    for (int side = 0; side < SIDES; side++) begin
+      $fdisplay(results, "gang_status%s %0d 0x%0h", side_suffix(side), access_cycle(side),
+                data[side]);
+      check((data[side] & mask) == expected, $sformatf(
+            "GANG_STATUS of the %s %s: read 0x%0h, expected 0x%0h under mask 0x%0h",
+            side_name(side), when, data[side], expected, mask));
+    end
+    status = data[PRIMARY];
+  endtask
+
+  // ===========================================================================
+  // Pair state followed from the register writes
+  // ===========================================================================
+  // rx_runs.txt holds the cycle after the access phase that starts or stops
+  // the pair receive direction, as tb_top gives it for one instance, and the
+  // resets. The pair view adds its two cycles to both.
+  bit     side_up    [SIDES];
+  bit     single_tx  [SIDES];
+  bit     single_reset;
+  bit     pair_tx;
+  bit     pair_rx;
+  longint skew_until;
+
+  task automatic rx_log(input string what, input longint at);
+    if (runs != 0) $fdisplay(runs, "%s %0d", what, at);
+  endtask
+
+  longint rx_drop_until;
+
+  task automatic allow_rx_drop(input longint last_cycle);
+    u_host_rx.drop_allowed = 1'b1;
+    if (last_cycle > rx_drop_until) rx_drop_until = last_cycle;
+  endtask
+
+  always @(posedge clk) if (cycle > rx_drop_until) u_host_rx.drop_allowed = 1'b0;
+
+  function automatic bit side_present(input int side);
+    return side_up[side] && gang_shadow[side][GANG_ENABLE];
+  endfunction
+
+  function automatic bit pair_formed();
+    return side_present(PRIMARY) && side_present(SECONDARY) &&
+        !ctrl_shadow[PRIMARY][CTRL_MODE] && !ctrl_shadow[SECONDARY][CTRL_MODE] &&
+        gang_shadow[PRIMARY][GANG_PRIMARY] != gang_shadow[SECONDARY][GANG_PRIMARY];
+  endfunction
+
+  function automatic bit side_tx(input int side);
+    return ctrl_shadow[side][CTRL_TX_ENABLE] && !ctrl_shadow[side][CTRL_TX_SOFT_RESET];
+  endfunction
+
+  function automatic bit side_rx(input int side);
+    return ctrl_shadow[side][CTRL_RX_ENABLE] && !ctrl_shadow[side][CTRL_RX_SOFT_RESET];
+  endfunction
+
+  // An instance without GANG.ENABLE runs alone, so the halves are compared
+  // only while each is a half of the pair or idle alone.
+  function automatic bit halves_alike();
+    for (int side = 0; side < SIDES; side++)
+      if (!side_present(side) && (side_tx(side) || side_rx(side))) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic pair_update(input int side, input bit gang_written, input longint at);
+    bit tx_now;
+    bit rx_now;
+    bit alone_now;
+
+    tx_now = pair_formed() && side_tx(PRIMARY) && side_tx(SECONDARY);
+    rx_now = pair_formed() && side_rx(PRIMARY) && side_rx(SECONDARY);
+    alone_now = side_up[side] && !side_present(side) && side_tx(side);
+
+    if (rx_now != pair_rx) rx_log(rx_now ? "start" : "stop", at);
+    if (!rx_now && pair_rx) allow_rx_drop(at + PAIR_VIEW_CYCLES + 4);
+    if (tx_now && !pair_tx) begin
+      u_host.run_started = 1'b0;
+      u_host.gap_budget  = 0;
+      segment <= segment + 1;
+      u_line_p.stop_allowed <= 1'b0;
+      u_line_s.stop_allowed <= 1'b0;
+      u_line_p.start_cycle <= at + PAIR_VIEW_CYCLES + EXCHANGE_CYCLES;
+      u_line_s.start_cycle <= at + PAIR_VIEW_CYCLES + EXCHANGE_CYCLES;
+    end
+    if (!tx_now && pair_tx) begin
+      u_line_p.stop_allowed <= 1'b1;
+      u_line_s.stop_allowed <= 1'b1;
+    end
+
+    // An instance without GANG.ENABLE transmits alone in a segment of its own.
+    if (alone_now && !single_tx[side]) begin
+      segment <= segment + 1;
+      if (side == PRIMARY) begin
+        u_line_p.stop_allowed <= 1'b0;
+        u_line_p.start_cycle  <= at;
+      end else begin
+        u_line_s.stop_allowed <= 1'b0;
+        u_line_s.start_cycle  <= at;
+      end
+    end
+    if (!alone_now && single_tx[side]) begin
+      if (side == PRIMARY) u_line_p.stop_allowed <= 1'b1;
+      else u_line_s.stop_allowed <= 1'b1;
+    end
+
+    // A change of GANG.ENABLE stops the directions of that instance for a
+    // cycle, so the halves are compared again only after it settles.
+    if (gang_written) skew_until = at + RESET_SKEW_CYCLES;
+    pair_tx = tx_now;
+    pair_rx = rx_now;
+    single_tx[side] = alone_now;
+  endtask
+
+  // ===========================================================================
+  // Pair outputs
+  // ===========================================================================
+  // Outside the cycles after a reset or a GANG.ENABLE change, and while both
+  // instances are halves of the pair, the two instances show the same host
+  // handshakes and line valid, and the pair ports are built from them.
+  // Messages are formatted only on a failure, because these checks run in
+  // every cycle.
+  bit     released;
+  logic   side_rst_n_q[SIDES];
+  longint checked_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) released <= 1'b1;
+    for (int side = 0; side < SIDES; side++) begin
+      if (side_rst_n_q[side] === 1'b1 && side_rst_n[side] !== 1'b1)
+        skew_until = cycle + RESET_SKEW_CYCLES;
+      side_rst_n_q[side] <= side_rst_n[side];
+    end
+
+    if (released) begin
+      checked_cycles <= checked_cycles + 1;
+      if ($isunknown(
+              {tx_tready, rx_tvalid, half_tx_tready[PRIMARY], half_tx_tready[SECONDARY],
+               half_rx_tvalid[PRIMARY], half_rx_tvalid[SECONDARY], line_tx_valid[PRIMARY],
+               line_tx_valid[SECONDARY], apb_pready[PRIMARY], apb_pready[SECONDARY],
+               irq[PRIMARY], irq[SECONDARY]}))
+        check(1'b0, $sformatf("control output unknown in cycle %0d", cycle));
+      if (rx_tvalid === 1'b1 && $isunknown({rx_tuser, rx_tdata}))
+        check(1'b0, $sformatf("o_rx_tdata or o_rx_tuser unknown with o_rx_tvalid in cycle %0d",
+                              cycle));
+
+      if (tx_tready !== (half_tx_tready[PRIMARY] & half_tx_tready[SECONDARY]))
+        check(1'b0, $sformatf("o_tx_tready %b is not the AND of the halves %b %b in cycle %0d",
+                              tx_tready, half_tx_tready[PRIMARY], half_tx_tready[SECONDARY],
+                              cycle));
+      if (rx_tvalid !== (half_rx_tvalid[PRIMARY] & half_rx_tvalid[SECONDARY]))
+        check(1'b0, $sformatf("o_rx_tvalid %b is not the AND of the halves %b %b in cycle %0d",
+                              rx_tvalid, half_rx_tvalid[PRIMARY], half_rx_tvalid[SECONDARY],
+                              cycle));
+      if (rx_tvalid === 1'b1 &&
+          (rx_tdata !== {half_rx_tdata[SECONDARY], half_rx_tdata[PRIMARY]} ||
+           rx_tuser !== {half_rx_tuser[SECONDARY], half_rx_tuser[PRIMARY]}))
+        check(1'b0, $sformatf("o_rx_tdata or o_rx_tuser is not the pair of the halves in cycle %0d",
+                              cycle));
+
+      if (halves_alike() && cycle >= skew_until) begin
+        if (half_tx_tready[PRIMARY] !== half_tx_tready[SECONDARY])
+          check(1'b0, $sformatf(
+                "o_tx_tready of the halves differ in cycle %0d: primary %b, secondary %b", cycle,
+                half_tx_tready[PRIMARY], half_tx_tready[SECONDARY]));
+        if (half_rx_tvalid[PRIMARY] !== half_rx_tvalid[SECONDARY])
+          check(1'b0, $sformatf(
+                "o_rx_tvalid of the halves differ in cycle %0d: primary %b, secondary %b", cycle,
+                half_rx_tvalid[PRIMARY], half_rx_tvalid[SECONDARY]));
+        if (line_tx_valid[PRIMARY] !== line_tx_valid[SECONDARY])
+          check(1'b0, $sformatf(
+                "line TX valid differs between the lines in cycle %0d: primary %b, secondary %b",
+                cycle, line_tx_valid[PRIMARY], line_tx_valid[SECONDARY]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Halves of each host RX beat
+  // ===========================================================================
+  // Where the host stream loops back, every unflagged 2048-bit beat must be
+  // one that was sent, both halves from the same beat, in the order sent. A
+  // zero pair is an underrun fill of both lines.
+  bit          pairing_check;
+  int          sent_index    [string];
+  beat_t       sent_secondary[$];
+  int          last_index;
+  int unsigned pairs_matched;
+  int unsigned zero_pairs;
+
+  always @(posedge clk) begin
+    string key;
+    if (pairing_check && pair_rst_n) begin
+      if (tx_tvalid && tx_tready) begin
+        key = $sformatf("%h", tx_tdata[0+:BEAT_W]);
+        sent_index[key] = sent_secondary.size();
+        sent_secondary.push_back(tx_tdata[BEAT_W+:BEAT_W]);
+      end
+      if (rx_tvalid === 1'b1 && rx_tready && rx_tuser === '0) begin
+        key = $sformatf("%h", rx_tdata[0+:BEAT_W]);
+        if (rx_tdata === '0) begin
+          zero_pairs++;
+        end else if (!sent_index.exists(key)) begin
+          check(1'b0, $sformatf(
+                "unflagged host RX beat in cycle %0d: primary half was never sent", cycle));
+        end else begin
+          check(sent_secondary[sent_index[key]] === rx_tdata[BEAT_W+:BEAT_W], $sformatf(
+                "unflagged host RX beat in cycle %0d: secondary half is not that of host beat %0d",
+                cycle, sent_index[key]));
+          check(sent_index[key] > last_index, $sformatf(
+                "host RX beat in cycle %0d is host beat %0d, after beat %0d", cycle,
+                sent_index[key], last_index));
+          last_index = sent_index[key];
+          pairs_matched++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Receive output in steady state
+  // ===========================================================================
+  // With both lines valid in every cycle and the sink always ready, every host
+  // beat position leaves at a fixed cycle of its frame, so the pair RX valid
+  // repeats with the frame period. A TX event must leave that pattern and the
+  // flags alone.
+  bit          rx_history   [BRD_FRAME_BEATS];
+  longint      steady_from;
+  longint      steady_to;
+  int unsigned steady_cycles;
+
+  always @(posedge clk) begin
+    int slot;
+    slot = int'(cycle % BRD_FRAME_BEATS);
+    if (cycle >= steady_from && cycle <= steady_to) begin
+      steady_cycles <= steady_cycles + 1;
+      check(rx_tvalid === rx_history[slot], $sformatf(
+            "o_rx_tvalid %b in cycle %0d, %b one frame earlier", rx_tvalid, cycle,
+            rx_history[slot]));
+      if (rx_tvalid === 1'b1)
+        check(rx_tuser === '0, $sformatf("host RX beat flagged %b in cycle %0d", rx_tuser, cycle));
+    end
+    rx_history[slot] = rx_tvalid === 1'b1;
+  end
+
+  // ===========================================================================
+  // Lines
+  // ===========================================================================
+  int unsigned line_skew   [SIDES];
+  int unsigned gap_percent [SIDES];
+  int unsigned lead_bound;
+  int          lead_target;
+  bit          lines_used;
+  longint      lines_started;
+
+  function automatic int unsigned line_plusarg(input string name, input int side,
+                                               input int unsigned value);
+    int unsigned given;
+    if ($value$plusargs($sformatf("%s_%s=%%d", name, side == PRIMARY ? "P" : "S"), given))
+      return given;
+    return value;
+  endfunction
+
+  // With SWAP_LINES the line of each role enters the port of the other.
+  task automatic lines_open();
+    bit swap;
+    swap = $test$plusargs("SWAP_LINES");
+    u_line_rx_p.open_files(swap ? "line_llr_s.hex" : "line_llr_p.hex", "line_rx_p.log");
+    u_line_rx_s.open_files(swap ? "line_llr_p.hex" : "line_llr_s.hex", "line_rx_s.log");
+
+    u_line_rx_p.gap_percent   = line_plusarg("LINE_GAP_PCT", PRIMARY, u_line_rx_p.gap_percent);
+    u_line_rx_p.gap_max       = line_plusarg("LINE_GAP_MAX", PRIMARY, u_line_rx_p.gap_max);
+    u_line_rx_p.outage_kind   = line_plusarg("RX_OUTAGE", PRIMARY, u_line_rx_p.outage_kind);
+    u_line_rx_p.outage_beat   = line_plusarg("RX_OUTAGE_BEAT", PRIMARY, u_line_rx_p.outage_beat);
+    u_line_rx_p.outage_length = line_plusarg("RX_OUTAGE_LENGTH", PRIMARY,
+                                             u_line_rx_p.outage_length);
+    u_line_rx_p.slip_beat     = line_plusarg("RX_SLIP_BEAT", PRIMARY, u_line_rx_p.slip_beat);
+    u_line_rx_p.slip_amount   = line_plusarg("RX_SLIP", PRIMARY, u_line_rx_p.slip_amount);
+
+    u_line_rx_s.gap_percent   = line_plusarg("LINE_GAP_PCT", SECONDARY, u_line_rx_s.gap_percent);
+    u_line_rx_s.gap_max       = line_plusarg("LINE_GAP_MAX", SECONDARY, u_line_rx_s.gap_max);
+    u_line_rx_s.outage_kind   = line_plusarg("RX_OUTAGE", SECONDARY, u_line_rx_s.outage_kind);
+    u_line_rx_s.outage_beat   = line_plusarg("RX_OUTAGE_BEAT", SECONDARY, u_line_rx_s.outage_beat);
+    u_line_rx_s.outage_length = line_plusarg("RX_OUTAGE_LENGTH", SECONDARY,
+                                             u_line_rx_s.outage_length);
+    u_line_rx_s.slip_beat     = line_plusarg("RX_SLIP_BEAT", SECONDARY, u_line_rx_s.slip_beat);
+    u_line_rx_s.slip_amount   = line_plusarg("RX_SLIP", SECONDARY, u_line_rx_s.slip_amount);
+
+    gap_percent[PRIMARY]   = u_line_rx_p.gap_percent;
+    gap_percent[SECONDARY] = u_line_rx_s.gap_percent;
+    for (int side = 0; side < SIDES; side++) line_skew[side] = line_plusarg("LINE_SKEW", side, 0);
+    lead_bound  = 0;
+    void'($value$plusargs("LEAD_BOUND=%d", lead_bound));
+    lead_target = int'(line_skew[SECONDARY]) - int'(line_skew[PRIMARY]);
+    lines_used  = 1'b1;
+    $display("line skew %0d and %0d beats, gaps %0d and %0d percent, lead bound %0d",
+             line_skew[PRIMARY], line_skew[SECONDARY], gap_percent[PRIMARY],
+             gap_percent[SECONDARY], lead_bound);
+  endtask
+
+  task automatic lines_start();
+    lines_started = cycle;
+    fork
+      begin
+        wait_cycles(line_skew[PRIMARY]);
+        u_line_rx_p.enable = 1'b1;
+      end
+      begin
+        wait_cycles(line_skew[SECONDARY]);
+        u_line_rx_s.enable = 1'b1;
+      end
+    join_none
+  endtask
+
+  function automatic bit lines_done();
+    return u_line_rx_p.done && u_line_rx_s.done;
+  endfunction
+
+  // Keeps the beats of the two lines within lead_bound of the skew by holding
+  // the gaps of the line that lags. Skew, gaps and outages still reach the
+  // lead as the design sees it.
+  always @(posedge clk) begin
+    int drift;
+    if (lead_bound != 0 && u_line_rx_p.enable && u_line_rx_s.enable) begin
+      drift = int'(u_line_rx_p.beats_read) - int'(u_line_rx_s.beats_read) - lead_target;
+      u_line_rx_p.gap_percent = drift <= -int'(lead_bound) ? 0 : gap_percent[PRIMARY];
+      u_line_rx_s.gap_percent = drift >= int'(lead_bound) ? 0 : gap_percent[SECONDARY];
+    end
+  end
+
+  // Counts cycles in which the line TX valid of either instance is low.
+  task automatic count_line_gaps(input int cycles, output int low);
+    low = 0;
+    repeat (cycles) begin
+      @(posedge clk);
+      low += int'(line_tx_valid[PRIMARY] !== 1'b1) + int'(line_tx_valid[SECONDARY] !== 1'b1);
+    end
+  endtask
+
+  task automatic wait_rx_idle(input int cycles);
+    int quiet = 0;
+    while (quiet < cycles) begin
+      @(posedge clk);
+      quiet = rx_tvalid === 1'b1 ? 0 : quiet + 1;
+    end
+  endtask
+
+  // ===========================================================================
+  // Pair setup
+  // ===========================================================================
+  task automatic pair_form();
+    logic [31:0] status;
+    write_both(REG_GANG, GANG_PRIMARY_ON, GANG_SECONDARY_ON);
+    wait_cycles(PAIR_VIEW_CYCLES + 2);
+    expect_pair_status("after pairing", STATUS_PAIR_ALL, STATUS_PARTNER | STATUS_FORMED, status);
+    reg_expect(PRIMARY, "GANG", REG_GANG, GANG_PRIMARY_ON);
+    reg_expect(SECONDARY, "GANG", REG_GANG, GANG_SECONDARY_ON);
+  endtask
+
+  function automatic logic [31:0] run_status(input logic [31:0] ctrl_value);
+    return STATUS_PARTNER | STATUS_FORMED |
+        (ctrl_value[CTRL_TX_ENABLE] ? STATUS_TX_RUN : 0) |
+        (ctrl_value[CTRL_RX_ENABLE] ? STATUS_RX_RUN : 0);
+  endfunction
+
+  // Polls GANG_STATUS until the pair locks.
+  task automatic wait_pair_locked(input string when, input int polls);
+    logic [31:0] status;
+    int          count = 0;
+    do begin
+      wait_cycles(32);
+      expect_pair_status(when, 0, 0, status);
+      count++;
+    end while (!status[GANG_STATUS_LOCKED] && count < polls);
+    check(status[GANG_STATUS_LOCKED], $sformatf("the pair did not lock within %0d polls %s",
+                                                polls, when));
+  endtask
+
+  // ===========================================================================
+  // Events in mid traffic
+  // ===========================================================================
+  // +EVENTS holds kind:cycle pairs, the cycle counted from the line start.
+  typedef struct {
+    string  kind;
+    longint at;
+  } event_t;
+
+  event_t      planned[$];
+  logic [31:0] run_ctrl;
+  int unsigned break_cycles;
+
+  task automatic parse_events();
+    string  text;
+    string  item;
+    string  number;
+    int     colon;
+    event_t entry;
+    int     place;
+    if (!$value$plusargs("EVENTS=%s", text)) return;
+    text = {text, ","};
+    item = "";
+    for (int i = 0; i < text.len(); i++) begin
+      if (text[i] != ",") begin
+        item = {item, text.substr(i, i)};
+        continue;
+      end
+      colon = -1;
+      for (int j = 0; j < item.len(); j++) if (item[j] == ":") colon = j;
+      if (colon <= 0) begin
+        check(1'b0, $sformatf("event '%s' in +EVENTS has no cycle", item));
+      end else begin
+        number = item.substr(colon + 1, item.len() - 1);
+        entry.kind = item.substr(0, colon - 1);
+        entry.at = number.atoi();
+        place = planned.size();
+        while (place > 0 && planned[place-1].at > entry.at) place--;
+        planned.insert(place, entry);
+      end
+      item = "";
+    end
+    foreach (planned[i]) $display("event %s at line cycle %0d", planned[i].kind, planned[i].at);
+  endtask
+
+  // Reset of one instance for four cycles, with the first access of its
+  // reconfiguration in the first cycle after it. The partner keeps its own
+  // configuration and sees the pair broken.
+  task automatic reset_one(input int side);
+    logic   [31:0] status;
+    logic   [31:0] data;
+    longint        release_cycle;
+    int            partner;
+
+    partner = 1 - side;
+    allow_rx_drop(cycle + RESET_CYCLES + PAIR_VIEW_CYCLES + 4);
+    u_line_p.stop_allowed <= 1'b1;
+    u_line_s.stop_allowed <= 1'b1;
+    if (side == PRIMARY) begin
+      rst_n_primary = 1'b0;
+      force u_dut.u_primary.i_rst_n = 1'b0;
+    end else begin
+      rst_n_secondary <= 1'b0;
+    end
+    rx_log(side == PRIMARY ? "reset_p" : "reset_s", cycle + 1);
+    $fdisplay(results, "reset%s %0d", side_suffix(side), cycle + 1);
+    side_up[side] = 1'b0;
+    single_reset = 1'b1;
+    ctrl_shadow[side] = '0;
+    gang_shadow[side] = '0;
+    pair_update(side, 1'b1, cycle + 1);
+    wait_cycles(RESET_CYCLES - 1);
+    @(posedge clk);
+    if (side == PRIMARY) begin
+      release u_dut.u_primary.i_rst_n;
+      rst_n_primary = 1'b1;
+    end else begin
+      rst_n_secondary <= 1'b1;
+    end
+    release_cycle = cycle + 1;
+    side_up[side] = 1'b1;
+
+    reg_write(side, REG_GANG, side == PRIMARY ? GANG_PRIMARY_ON : GANG_SECONDARY_ON);
+    check(access_cycle(side) == release_cycle + 1, $sformatf(
+          "APB access phase of the %s ended in cycle %0d, expected %0d after a setup phase in the first cycle after its reset",
+          side_name(side), access_cycle(side), release_cycle + 1));
+    reg_expect(side, "CTRL after its own reset", REG_CTRL, 0);
+    reg_expect(partner, "CTRL kept through the reset of the partner", REG_CTRL, run_ctrl);
+    reg_expect(partner, "GANG kept through the reset of the partner", REG_GANG,
+               partner == PRIMARY ? GANG_PRIMARY_ON : GANG_SECONDARY_ON);
+    reg_read(partner, REG_GANG_INT_STATUS, data);
+    check(data[GANG_INT_PARTNER], $sformatf(
+          "GANG_INT_STATUS 0x%0h of the %s: PARTNER not set by the reset of the partner", data,
+          side_name(partner)));
+    check(tx_tready === 1'b0 && rx_tvalid === 1'b0, $sformatf(
+          "host ports active in cycle %0d with the pair broken by a reset", cycle));
+    check(line_tx_valid[PRIMARY] === 1'b0 && line_tx_valid[SECONDARY] === 1'b0, $sformatf(
+          "line TX valid in cycle %0d with the pair broken by a reset", cycle));
+    expect_pair_status("with the partner configured again", STATUS_PAIR_ALL,
+                       STATUS_PARTNER | STATUS_FORMED, status);
+
+    reg_write(side, REG_CTRL, run_ctrl);
+    wait_cycles(PAIR_VIEW_CYCLES + 2);
+    expect_pair_status("after the restart", STATUS_PAIR_ALL & ~(STATUS_LOCKED | STATUS_LEAD_VALID),
+                       run_status(run_ctrl), status);
+  endtask
+
+  // RX soft reset of one instance, released after 20 cycles with an access
+  // right after the release. Both transmit lines must run on.
+  task automatic rx_soft_one(input int side);
+    int     low;
+    longint release_cycle;
+    fork
+      begin
+        reg_write(side, REG_CTRL, run_ctrl | CTRL_RX_SOFT);
+        wait_cycles(20);
+        reg_write(side, REG_CTRL, run_ctrl);
+        release_cycle = access_cycle(side);
+        reg_expect(side, "CTRL right after the RX soft reset", REG_CTRL, run_ctrl);
+        check(access_cycle(side) == release_cycle + 2, $sformatf(
+              "the access after the RX soft reset of the %s ended in cycle %0d, expected %0d",
+              side_name(side), access_cycle(side), release_cycle + 2));
+      end
+      count_line_gaps(40, low);
+    join
+    if (run_ctrl[CTRL_TX_ENABLE])
+      check(low == 0, $sformatf(
+            "line TX valid low in %0d line cycles around the RX soft reset of the %s", low,
+            side_name(side)));
+  endtask
+
+  // TX soft reset of one instance. Both lines stop and restart together, and
+  // the receive outputs run on.
+  task automatic tx_soft_one(input int side);
+    longint stop_cycle;
+    bit     steady;
+
+    steady = $test$plusargs("RX_STEADY");
+    if (steady) begin
+      steady_from = cycle;
+      steady_to   = cycle + 3 * BRD_FRAME_BEATS;
+    end
+    reg_write(side, REG_CTRL, run_ctrl | CTRL_TX_SOFT);
+    stop_cycle = access_cycle(side);
+    wait_cycles(PAIR_VIEW_CYCLES + 2);
+    repeat (30) begin
+      @(posedge clk);
+      for (int half = 0; half < SIDES; half++) begin
+        check(half_tx_tready[half] === 1'b0, $sformatf(
+              "o_tx_tready of the %s high in cycle %0d after the TX soft reset of the %s",
+              side_name(half), cycle, side_name(side)));
+        check(line_tx_valid[half] === 1'b0, $sformatf(
+              "line TX valid of the %s high in cycle %0d after the TX soft reset of the %s",
+              side_name(half), cycle, side_name(side)));
+      end
+    end
+
+    reg_write(side, REG_CTRL, run_ctrl);
+    stop_cycle = access_cycle(side);
+    fork
+      reg_expect(side, "CTRL right after the TX restart", REG_CTRL, run_ctrl);
+      begin
+        @(posedge clk);
+        check(tx_tready === 1'b0, "o_tx_tready high in the first cycle after the TX restart");
+        check(tx_tvalid === 1'b1 || !u_host.enable,
+              "host did not offer a beat in the first cycle after the TX restart");
+      end
+    join
+    check(access_cycle(side) == stop_cycle + 2, $sformatf(
+          "the access after the TX restart of the %s ended in cycle %0d, expected %0d",
+          side_name(side), access_cycle(side), stop_cycle + 2));
+  endtask
+
+  // GANG.ENABLE, GANG.PRIMARY or CTRL.MODE of one instance changed, held for
+  // break_cycles and put back. The pair is broken in between.
+  task automatic break_pair(input string kind, input int side);
+    logic [31:0] status;
+    logic [31:0] data;
+    logic [31:0] gang_value;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [31:0] broken;
+    logic [31:0] restored;
+    bit          enabled;
+
+    gang_value = side == PRIMARY ? GANG_PRIMARY_ON : GANG_SECONDARY_ON;
+    if (kind == "enable") begin
+      addr = REG_GANG;
+      broken = gang_value & ~(32'h1 << GANG_ENABLE);
+      restored = gang_value;
+    end else if (kind == "primary") begin
+      addr = REG_GANG;
+      broken = gang_value ^ (32'h1 << GANG_PRIMARY);
+      restored = gang_value;
+    end else begin
+      addr = REG_CTRL;
+      broken = run_ctrl | CTRL_STC;
+      restored = run_ctrl;
+    end
+    enabled = kind != "enable";
+
+    reg_write(side, addr, broken);
+    wait_cycles(PAIR_VIEW_CYCLES + 4);
+    expect_pair_status($sformatf("with %s of the %s changed", kind, side_name(side)),
+                       STATUS_FORMED | STATUS_TX_RUN | STATUS_RX_RUN | STATUS_LOCKED, 0, status);
+    for (int half = 0; half < SIDES; half++) begin
+      if (half == side && !enabled) continue;
+      reg_read(half, REG_GANG_INT_STATUS, data);
+      check(data[GANG_INT_PARTNER], $sformatf(
+            "GANG_INT_STATUS 0x%0h of the %s: PARTNER not set with %s of the %s changed", data,
+            side_name(half), kind, side_name(side)));
+    end
+    repeat (break_cycles) begin
+      @(posedge clk);
+      check(rx_tvalid === 1'b0, $sformatf("o_rx_tvalid high in cycle %0d with the pair broken",
+                                          cycle));
+      check(tx_tready === 1'b0, $sformatf("o_tx_tready high in cycle %0d with the pair broken",
+                                          cycle));
+      for (int half = 0; half < SIDES; half++)
+        if (half != side || enabled)
+          check(line_tx_valid[half] === 1'b0, $sformatf(
+                "line TX valid of the %s high in cycle %0d with the pair broken", side_name(half),
+                cycle));
+    end
+    for (int half = 0; half < SIDES; half++) begin
+      if (half == side && !enabled) continue;
+      reg_read(half, REG_STATUS, data);
+      check(!data[STATUS_RX_LOCKED], $sformatf(
+            "STATUS 0x%0h of the %s: receiver locked with the pair broken", data,
+            side_name(half)));
+    end
+
+    reg_write(side, addr, restored);
+    wait_cycles(PAIR_VIEW_CYCLES + 4);
+    expect_pair_status($sformatf("with %s of the %s put back", kind, side_name(side)),
+                       STATUS_PAIR_ALL & ~(STATUS_LOCKED | STATUS_LEAD_VALID), run_status(run_ctrl),
+                       status);
+  endtask
+
+  // Lines locked one frame apart or more, or with the lead past the limit:
+  // both lines hold a position, the pair is not locked, the LEAD cause is set
+  // and no host beat has left.
+  task automatic expect_lead_beyond();
+    logic [31:0] data[SIDES];
+    logic [31:0] status;
+    logic signed [GANG_LEAD_W-1:0] lead;
+    read_both(REG_STATUS, data);
+    for (int side = 0; side < SIDES; side++)
+      check(data[side][STATUS_RX_LOCKED], $sformatf(
+            "STATUS 0x%0h of the %s: line not locked", data[side], side_name(side)));
+    expect_pair_status("with the lead beyond the limit", STATUS_LOCKED | STATUS_LEAD_VALID,
+                       STATUS_LEAD_VALID, status);
+    read_both(REG_GANG_LEAD, data);
+    lead = data[PRIMARY][GANG_LEAD_W-1:0];
+    check(data[PRIMARY] === data[SECONDARY], $sformatf(
+          "GANG_LEAD differs between the halves: 0x%0h and 0x%0h", data[PRIMARY],
+          data[SECONDARY]));
+    check(lead > GANG_LEAD_MAX || lead < -GANG_LEAD_MAX, $sformatf(
+          "GANG_LEAD %0d is within the limit", lead));
+    $fdisplay(results, "gang_lead_p %0d 0x%0h", u_apb_p.access_cycle, data[PRIMARY]);
+    $fdisplay(results, "gang_lead_s %0d 0x%0h", u_apb_s.access_cycle, data[SECONDARY]);
+    read_both(REG_GANG_INT_STATUS, data);
+    for (int side = 0; side < SIDES; side++)
+      check(data[side][GANG_INT_LEAD] && !data[side][GANG_INT_LOCK], $sformatf(
+            "GANG_INT_STATUS 0x%0h of the %s: expected LEAD and no LOCK", data[side],
+            side_name(side)));
+    check(u_host_rx.received == 0, $sformatf(
+          "%0d host RX beats left with the lead beyond the limit", u_host_rx.received));
+    $display("lead %0d beats beyond the limit in cycle %0d", lead, cycle);
+  endtask
+
+  // Swapped lines: both formed, neither line nor the pair locked.
+  task automatic expect_unlocked();
+    logic [31:0] data[SIDES];
+    logic [31:0] status;
+    read_both(REG_STATUS, data);
+    for (int side = 0; side < SIDES; side++)
+      check(!data[side][STATUS_RX_LOCKED], $sformatf(
+            "STATUS 0x%0h of the %s: receiver locked", data[side], side_name(side)));
+    expect_pair_status("with no line locked", STATUS_FORMED | STATUS_LOCKED | STATUS_LEAD_VALID,
+                       STATUS_FORMED, status);
+    check(u_host_rx.received == 0, $sformatf("%0d host RX beats left without a lock",
+                                             u_host_rx.received));
+  endtask
+
+  task automatic run_event(input string kind);
+    counts_t counts[SIDES];
+    $display("event %s in cycle %0d", kind, cycle);
+    case (kind)
+      "rst_n_p": reset_one(PRIMARY);
+      "rst_n_s": reset_one(SECONDARY);
+      "rx_soft_p": rx_soft_one(PRIMARY);
+      "rx_soft_s": rx_soft_one(SECONDARY);
+      "tx_soft_p": tx_soft_one(PRIMARY);
+      "tx_soft_s": tx_soft_one(SECONDARY);
+      "enable_p": break_pair("enable", PRIMARY);
+      "enable_s": break_pair("enable", SECONDARY);
+      "primary_p": break_pair("primary", PRIMARY);
+      "primary_s": break_pair("primary", SECONDARY);
+      "mode_p": break_pair("mode", PRIMARY);
+      "mode_s": break_pair("mode", SECONDARY);
+      "host_pause": begin
+        u_host.enable = 1'b0;
+        wait_cycles(150 + $urandom_range(0, 100));
+        u_host.gap_percent = 0;
+        u_host.enable = 1'b1;
+      end
+      "expect_lead": expect_lead_beyond();
+      "expect_unlocked": expect_unlocked();
+      "expect_locked": wait_pair_locked("after the lead came back within the limit", 80);
+      "clear": clear_causes();
+      "snapshot": log_counters_both("line", CNT_CLEAR, counts);
+      default: check(1'b0, $sformatf("unknown event '%s'", kind));
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Alarms in loopback
+  // ===========================================================================
+  int unsigned alarm_interval;
+  longint      alarm_start;
+  int          alarm_polls;
+  logic [31:0] last_alarm_status[SIDES];
+
+  task automatic alarm_setup();
+    int unsigned sd_set;
+    int unsigned sd_clear;
+    sd_set = 1843;
+    sd_clear = 184;
+    void'($value$plusargs("SD_SET=%d", sd_set));
+    void'($value$plusargs("SD_CLEAR=%d", sd_clear));
+    fork
+      begin
+        reg_write(PRIMARY, REG_SD_SET, sd_set);
+        reg_write(PRIMARY, REG_SD_CLEAR, sd_clear);
+        reg_write(PRIMARY, REG_ALARM_INTERVAL, alarm_interval);
+      end
+      begin
+        reg_write(SECONDARY, REG_SD_SET, sd_set);
+        reg_write(SECONDARY, REG_SD_CLEAR, sd_clear);
+        reg_write(SECONDARY, REG_ALARM_INTERVAL, alarm_interval);
+      end
+    join
+    alarm_start = u_apb_p.access_cycle + 1;
+    for (int side = 0; side < SIDES; side++)
+      $fdisplay(results, "alarm_setup%s %0d %0d %0d %0d %0d", side_suffix(side),
+                access_cycle(side) + 1, alarm_interval, sd_set, sd_clear, 32'h1E3);
+  endtask
+
+  // One poll of both instances in the middle of interval k.
+  localparam logic [31:0] INT_ALARMS = (32'h1 << INT_SD) | (32'h1 << INT_SF);
+
+  task automatic alarm_poll(input int k);
+    logic   [31:0] status[SIDES];
+    logic   [31:0] causes[SIDES];
+    longint        at;
+    while (cycle < alarm_start + longint'(k) * alarm_interval + alarm_interval / 2) @(posedge clk);
+    read_both(REG_STATUS, status);
+    at = u_apb_p.access_cycle;
+    read_both(REG_INT_STATUS, causes);
+    for (int side = 0; side < SIDES; side++) begin
+      $fdisplay(results, "alarm_poll%s interval%0d %0d %0d %0d %0d", side_suffix(side), k, at,
+                status[side], causes[side], irq[side]);
+      last_alarm_status[side] = status[side];
+    end
+    write_both(REG_INT_STATUS, INT_ALARMS, INT_ALARMS);
+    $display("alarm poll %0d in cycle %0d: STATUS 0x%0h and 0x%0h", k, cycle, status[PRIMARY],
+             status[SECONDARY]);
+  endtask
+
+  // ===========================================================================
+  // gang: the pair in traffic
+  // ===========================================================================
+  task automatic test_gang();
+    bit          loopback;
+    bit          tx_traffic;
+    int unsigned run_cycles;
+    logic [31:0] status;
+    logic [31:0] data[SIDES];
+    longint      value[SIDES];
+    counts_t     counts[SIDES];
+    counts_t     idle_counts[SIDES];
+    int unsigned inject_seed;
+
+    loopback   = $test$plusargs("LOOPBACK");
+    tx_traffic = loopback || $test$plusargs("TX_TRAFFIC");
+    break_cycles = 300;
+    void'($value$plusargs("BREAK_CYCLES=%d", break_cycles));
+    run_cycles = 5 * BRD_FRAME_BEATS;
+    void'($value$plusargs("RUN_CYCLES=%d", run_cycles));
+    runs = $fopen("rx_runs.txt", "w");
+    parse_events();
+
+    if (!loopback) lines_open();
+    pair_form();
+
+    // error injector on the secondary only
+    if ($test$plusargs("INJECT_S")) begin
+      inject_seed = 32'h6A46_0002;
+      void'($value$plusargs("INJECT_SEED=%d", inject_seed));
+      reg_write(SECONDARY, REG_INJECT_RATE, INJECT_2E3);
+      reg_write(SECONDARY, REG_INJECT_SEED, inject_seed);
+      reg_write(SECONDARY, REG_INJECT_CTRL, 32'h1);
+      $fdisplay(results, "inject_s %0d %0d 1 %0d %0d", segment, u_apb_s.access_cycle,
+                INJECT_2E3, inject_seed);
+    end
+    alarm_interval = 0;
+    if ($value$plusargs("ALARM_INTERVAL=%d", alarm_interval)) alarm_setup();
+
+    run_ctrl = loopback ? CTRL_LOOP : tx_traffic ? CTRL_BOTH : CTRL_RX_RUN;
+    pairing_check = loopback;
+    if (tx_traffic) u_host.enable = 1'b1;
+    write_both(REG_CTRL, run_ctrl, run_ctrl);
+    wait_cycles(PAIR_VIEW_CYCLES + 2);
+    expect_pair_status("after the start", STATUS_PAIR_ALL & ~(STATUS_LOCKED | STATUS_LEAD_VALID),
+                       run_status(run_ctrl), status);
+    if (!loopback) lines_start();
+    else lines_started = cycle;
+
+    // traffic with the planned events
+    alarm_polls = 0;
+    while (loopback ? cycle < lines_started + run_cycles : !lines_done()) begin
+      @(posedge clk);
+      if (planned.size() > 0 && cycle >= lines_started + planned[0].at) begin
+        run_event(planned[0].kind);
+        void'(planned.pop_front());
+      end
+      if (alarm_interval != 0 && cycle >= alarm_start + longint'(alarm_polls) * alarm_interval +
+          alarm_interval / 2) begin
+        alarm_poll(alarm_polls);
+        alarm_polls++;
+      end
+    end
+    check(planned.size() == 0, $sformatf("%0d planned events never ran, the first '%s'",
+                                         planned.size(),
+                                         planned.size() > 0 ? planned[0].kind : ""));
+
+    // results of both halves
+    wait_rx_idle(600);
+    log_counters_both("end", CNT_CLEAR, counts);
+    log_counters_both("idle", CNT_SNAPSHOT, idle_counts);
+    for (int side = 0; side < SIDES; side++) begin
+      value[side] = counts[side][CNT_FIFO_DROPS];
+      $fdisplay(results, "fifo_drops%s %0d", side_suffix(side), value[side]);
+    end
+    if ($test$plusargs("EXPECT_NO_DROPS")) begin
+      check(value[PRIMARY] == 0 && value[SECONDARY] == 0, $sformatf(
+            "host beats dropped with the sink always ready: %0d and %0d", value[PRIMARY],
+            value[SECONDARY]));
+    end
+    if ($test$plusargs("EXPECT_DROPS")) begin
+      check(value[PRIMARY] > 0, "no host beat dropped under backpressure");
+      check(value[PRIMARY] == value[SECONDARY], $sformatf(
+            "the halves dropped %0d and %0d host beats", value[PRIMARY], value[SECONDARY]));
+    end
+    if (tx_traffic) begin
+      for (int side = 0; side < SIDES; side++) begin
+        value[side] = counts[side][CNT_TX_UNDERRUNS];
+        $fdisplay(results, "underruns%s 0 %0d %0d", side_suffix(side), segment, value[side]);
+      end
+      // a reset of one instance clears its counters alone
+      if (!single_reset)
+        check(value[PRIMARY] == value[SECONDARY], $sformatf(
+              "the halves counted %0d and %0d underruns", value[PRIMARY], value[SECONDARY]));
+    end
+    if ($test$plusargs("EXPECT_SD_S")) begin
+      check(alarm_polls > 0, "no alarm poll");
+      check(last_alarm_status[SECONDARY][STATUS_SD] && !last_alarm_status[PRIMARY][STATUS_SD],
+            $sformatf("STATUS.SD %b on the primary and %b on the secondary at the last poll",
+                      last_alarm_status[PRIMARY][STATUS_SD],
+                      last_alarm_status[SECONDARY][STATUS_SD]));
+    end
+    log_gang_registers();
+    if ($test$plusargs("EXPECT_NO_HOST")) begin
+      check(u_host_rx.received == 0, $sformatf("%0d host RX beats left", u_host_rx.received));
+    end else begin
+      check(u_host_rx.received > 0, "no host RX beat received");
+      read_both(REG_GANG_INT_STATUS, data);
+      for (int side = 0; side < SIDES; side++)
+        check(data[side][GANG_INT_LOCK], $sformatf(
+              "GANG_INT_STATUS 0x%0h of the %s: the pair never locked", data[side],
+              side_name(side)));
+    end
+    if (pairing_check) begin
+      check(pairs_matched > 0, "no unflagged host RX beat matched a sent beat");
+      $display("%0d host RX beats matched sent beats, %0d zero pairs", pairs_matched, zero_pairs);
+    end
+
+    u_line_p.stop_allowed <= 1'b1;
+    u_line_s.stop_allowed <= 1'b1;
+    write_both(REG_CTRL, 0, 0);
+    wait_rx_idle(100);
+    $display("lines: %0d and %0d beats driven; host RX: %0d beats, %0d flagged, %0d stall cycles",
+             u_line_rx_p.beats_driven, u_line_rx_s.beats_driven, u_host_rx.received,
+             u_host_rx.flagged, u_host_rx.stall_cycles);
+    $display("host TX: %0d beats accepted; halves compared in %0d cycles", u_host.accepted,
+             checked_cycles);
+    if (steady_to > 0)
+      check(steady_cycles > 0, "the steady receive output was never compared");
+    $fclose(runs);
+    runs = 0;
+  endtask
+
+  // ===========================================================================
+  // Test selection, watchdog and verdict
+  // ===========================================================================
+  initial begin
+    string test;
+
+    clk = 1'b0;
+    rst_n = 1'b0;
+    rst_n_secondary = 1'b1;
+    rst_n_primary = 1'b1;
+    cycle = 0;
+    segment = -1;
+    runs = 0;
+    rx_drop_until = -1;
+    single_reset = 1'b0;
+    released = 1'b0;
+    checked_cycles = 0;
+    skew_until = 0;
+    pair_tx = 1'b0;
+    pair_rx = 1'b0;
+    pairing_check = 1'b0;
+    last_index = -1;
+    pairs_matched = 0;
+    zero_pairs = 0;
+    steady_from = 0;
+    steady_to = -1;
+    steady_cycles = 0;
+    lines_used = 1'b0;
+    for (int side = 0; side < SIDES; side++) begin
+      ctrl_shadow[side] = '0;
+      gang_shadow[side] = '0;
+      side_up[side] = 1'b0;
+      single_tx[side] = 1'b0;
+      side_rst_n_q[side] = 1'b0;
+      last_alarm_status[side] = '0;
+    end
+    watchdog_limit = 60000;
+    if ($value$plusargs("WATCHDOG=%d", watchdog_limit))
+      $display("watchdog at %0d cycles", watchdog_limit);
+    results = $fopen("tb_results.txt", "w");
+    if (!$value$plusargs("TEST=%s", test)) test = "";
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    side_up[PRIMARY] = 1'b1;
+    side_up[SECONDARY] = 1'b1;
+
+    case (test)
+      "gang": test_gang();
+      default: check(1'b0, $sformatf("unknown test '%s'", test));
+    endcase
+
+    wait_cycles(4);
+    $fclose(results);
+    $display("%0d checks, %0d failed, %0d cycles", checks_run, checks_failed, cycle);
+    if (checks_run > 0 && checks_failed == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fflush();
+      $error("test %s failed", test);
+    end
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (cycle >= watchdog_limit) begin
+      $display("TEST FAILED");
+      $fflush();
+      $error("watchdog expired after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+endmodule
