@@ -16,4 +16,5 @@
 -F rx/yf_rxfrm.f
 -F rx/yf_egress.f
 top/yf_idle_gate.sv
+-F top/yf_gang.f
 top/yf_top.sv
