@@ -438,9 +438,9 @@ module tb_gang;
   // ===========================================================================
   // Pair state followed from the register writes
   // ===========================================================================
-  // rx_runs.txt holds the cycle after the access phase that starts or stops
-  // the pair receive direction, as tb_top gives it for one instance, and the
-  // resets. The pair view adds its two cycles to both.
+  // rx_runs.txt holds the cycles in which the pair receive direction starts
+  // and stops, two cycles of the pair view after the cycle in which the
+  // write takes effect, and the resets.
   bit     side_up    [SIDES];
   bit     single_tx  [SIDES];
   bit     single_reset;
@@ -496,7 +496,7 @@ module tb_gang;
     rx_now = pair_formed() && side_rx(PRIMARY) && side_rx(SECONDARY);
     alone_now = side_up[side] && !side_present(side) && side_tx(side);
 
-    if (rx_now != pair_rx) rx_log(rx_now ? "start" : "stop", at);
+    if (rx_now != pair_rx) rx_log(rx_now ? "start" : "stop", at + PAIR_VIEW_CYCLES);
     if (!rx_now && pair_rx) allow_rx_drop(at + PAIR_VIEW_CYCLES + 4);
     if (tx_now && !pair_tx) begin
       u_host.run_started = 1'b0;
@@ -940,7 +940,7 @@ module tb_gang;
     steady = $test$plusargs("RX_STEADY");
     if (steady) begin
       steady_from = cycle;
-      steady_to   = cycle + 3 * BRD_FRAME_BEATS;
+      steady_to   = cycle + 2 * BRD_FRAME_BEATS;
     end
     reg_write(side, REG_CTRL, run_ctrl | CTRL_TX_SOFT);
     stop_cycle = access_cycle(side);
@@ -1235,6 +1235,11 @@ module tb_gang;
     check(planned.size() == 0, $sformatf("%0d planned events never ran, the first '%s'",
                                          planned.size(),
                                          planned.size() > 0 ? planned[0].kind : ""));
+
+    // In loopback the transmitters stop first, and the LOS timeout ends the
+    // lock before the counters are read.
+    if (loopback) write_both(REG_CTRL, CTRL_RX_RUN | (32'h1 << CTRL_LOOPBACK),
+                             CTRL_RX_RUN | (32'h1 << CTRL_LOOPBACK));
 
     // results of both halves
     wait_rx_idle(600);
