@@ -269,6 +269,7 @@ module tb_gang;
   localparam logic [31:0] CAUSES_ALL    = (32'h1 << GANG_INT_CAUSES) - 1;
 
   localparam logic [31:0] INT_ALL       = (32'h1 << INT_CAUSES) - 1;
+  localparam logic [31:0] INT_ALARMS    = (32'h1 << INT_SD) | (32'h1 << INT_SF);
   localparam logic [31:0] CNT_SNAPSHOT  = 32'h1;
   localparam logic [31:0] CNT_CLEAR     = 32'h3;
   localparam logic [31:0] INJECT_2E3    = (32'd8 << 24) | 32'd372;
@@ -940,7 +941,7 @@ module tb_gang;
     steady = $test$plusargs("RX_STEADY");
     if (steady) begin
       steady_from = cycle;
-      steady_to   = cycle + 2 * BRD_FRAME_BEATS;
+      steady_to   = cycle + BRD_FRAME_BEATS;
     end
     reg_write(side, REG_CTRL, run_ctrl | CTRL_TX_SOFT);
     stop_cycle = access_cycle(side);
@@ -1132,11 +1133,13 @@ module tb_gang;
     void'($value$plusargs("SD_CLEAR=%d", sd_clear));
     fork
       begin
+        reg_write(PRIMARY, REG_INT_ENABLE, INT_ALARMS);
         reg_write(PRIMARY, REG_SD_SET, sd_set);
         reg_write(PRIMARY, REG_SD_CLEAR, sd_clear);
         reg_write(PRIMARY, REG_ALARM_INTERVAL, alarm_interval);
       end
       begin
+        reg_write(SECONDARY, REG_INT_ENABLE, INT_ALARMS);
         reg_write(SECONDARY, REG_SD_SET, sd_set);
         reg_write(SECONDARY, REG_SD_CLEAR, sd_clear);
         reg_write(SECONDARY, REG_ALARM_INTERVAL, alarm_interval);
@@ -1149,8 +1152,6 @@ module tb_gang;
   endtask
 
   // One poll of both instances in the middle of interval k.
-  localparam logic [31:0] INT_ALARMS = (32'h1 << INT_SD) | (32'h1 << INT_SF);
-
   task automatic alarm_poll(input int k);
     logic   [31:0] status[SIDES];
     logic   [31:0] causes[SIDES];
