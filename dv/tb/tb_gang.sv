@@ -675,7 +675,6 @@ module tb_gang;
   int unsigned gap_percent [SIDES];
   int unsigned lead_bound;
   int          lead_target;
-  bit          lines_used;
   longint      lines_started;
 
   function automatic int unsigned line_plusarg(input string name, input int side,
@@ -717,7 +716,6 @@ module tb_gang;
     lead_bound  = 0;
     void'($value$plusargs("LEAD_BOUND=%d", lead_bound));
     lead_target = int'(line_skew[SECONDARY]) - int'(line_skew[PRIMARY]);
-    lines_used  = 1'b1;
     $display("line skew %0d and %0d beats, gaps %0d and %0d percent, lead bound %0d",
              line_skew[PRIMARY], line_skew[SECONDARY], gap_percent[PRIMARY],
              gap_percent[SECONDARY], lead_bound);
@@ -1300,7 +1298,7 @@ module tb_gang;
     $display("lines: %0d and %0d beats driven; host RX: %0d beats, %0d flagged, %0d stall cycles",
              u_line_rx_p.beats_driven, u_line_rx_s.beats_driven, u_host_rx.received,
              u_host_rx.flagged, u_host_rx.stall_cycles);
-    $display("host TX: %0d beats accepted; halves compared in %0d cycles", u_host.accepted,
+    $display("host TX: %0d beats accepted; pair outputs checked in %0d cycles", u_host.accepted,
              checked_cycles);
     if (steady_to > 0)
       check(steady_cycles > 0, "the steady receive output was never compared");
@@ -1335,7 +1333,6 @@ module tb_gang;
     steady_from = 0;
     steady_to = -1;
     steady_cycles = 0;
-    lines_used = 1'b0;
     for (int side = 0; side < SIDES; side++) begin
       ctrl_shadow[side] = '0;
       gang_shadow[side] = '0;
