@@ -24,7 +24,6 @@ module tb_gang;
   logic   clk;
   logic   rst_n;
   logic   rst_n_secondary;
-  logic   rst_n_primary;
   longint cycle;
   int     segment;
   longint watchdog_limit;
@@ -33,12 +32,14 @@ module tb_gang;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // The pair top has no reset of the primary alone, so it is forced onto the
-  // port of that instance.
+  // The pair top has no reset of the primary alone. The primary is reset by
+  // i_rst_n while the reset port of the secondary is forced high, because a
+  // force on the port of the primary reaches the common reset net.
+  logic hold_secondary;
   logic side_rst_n[SIDES];
   logic pair_rst_n;
-  assign side_rst_n[PRIMARY]   = rst_n & rst_n_primary;
-  assign side_rst_n[SECONDARY] = rst_n & rst_n_secondary;
+  assign side_rst_n[PRIMARY]   = rst_n;
+  assign side_rst_n[SECONDARY] = (rst_n | hold_secondary) & rst_n_secondary;
   assign pair_rst_n            = side_rst_n[PRIMARY] & side_rst_n[SECONDARY];
 
   // ===========================================================================
@@ -443,7 +444,6 @@ module tb_gang;
   // and stops, two cycles of the pair view after the cycle in which the
   // write takes effect, and the resets.
   bit     side_up    [SIDES];
-  bit     single_tx  [SIDES];
   bit     single_reset;
   bit     pair_tx;
   bit     pair_rx;
@@ -513,18 +513,9 @@ module tb_gang;
       u_line_s.stop_allowed <= 1'b1;
     end
 
-    // An instance without GANG.ENABLE transmits alone in a segment of its own.
-    if (alone_now && !single_tx[side]) begin
-      segment <= segment + 1;
-      if (side == PRIMARY) begin
-        u_line_p.stop_allowed <= 1'b0;
-        u_line_p.start_cycle  <= at;
-      end else begin
-        u_line_s.stop_allowed <= 1'b0;
-        u_line_s.start_cycle  <= at;
-      end
-    end
-    if (!alone_now && single_tx[side]) begin
+    // An instance without GANG.ENABLE transmits alone, so its line may stop
+    // and start again until the pair transmit direction starts.
+    if (alone_now) begin
       if (side == PRIMARY) u_line_p.stop_allowed <= 1'b1;
       else u_line_s.stop_allowed <= 1'b1;
     end
@@ -534,7 +525,6 @@ module tb_gang;
     if (gang_written) skew_until = at + RESET_SKEW_CYCLES;
     pair_tx = tx_now;
     pair_rx = rx_now;
-    single_tx[side] = alone_now;
   endtask
 
   // ===========================================================================
@@ -858,8 +848,9 @@ module tb_gang;
     u_line_p.stop_allowed <= 1'b1;
     u_line_s.stop_allowed <= 1'b1;
     if (side == PRIMARY) begin
-      rst_n_primary = 1'b0;
-      force u_dut.u_primary.i_rst_n = 1'b0;
+      hold_secondary = 1'b1;
+      force u_dut.u_secondary.i_rst_n = 1'b1;
+      rst_n <= 1'b0;
     end else begin
       rst_n_secondary <= 1'b0;
     end
@@ -873,8 +864,10 @@ module tb_gang;
     wait_cycles(RESET_CYCLES - 1);
     @(posedge clk);
     if (side == PRIMARY) begin
-      release u_dut.u_primary.i_rst_n;
-      rst_n_primary = 1'b1;
+      rst_n <= 1'b1;
+      #1;
+      release u_dut.u_secondary.i_rst_n;
+      hold_secondary = 1'b0;
     end else begin
       rst_n_secondary <= 1'b1;
     end
@@ -1315,7 +1308,7 @@ module tb_gang;
     clk = 1'b0;
     rst_n = 1'b0;
     rst_n_secondary = 1'b1;
-    rst_n_primary = 1'b1;
+    hold_secondary = 1'b0;
     cycle = 0;
     segment = -1;
     runs = 0;
@@ -1337,7 +1330,6 @@ module tb_gang;
       ctrl_shadow[side] = '0;
       gang_shadow[side] = '0;
       side_up[side] = 1'b0;
-      single_tx[side] = 1'b0;
       side_rst_n_q[side] = 1'b0;
       last_alarm_status[side] = '0;
     end
