@@ -863,6 +863,7 @@ module tb_gang;
     pair_update(side, 1'b1, cycle + 1);
     wait_cycles(RESET_CYCLES - 1);
     @(posedge clk);
+    release_cycle = cycle + 1;
     if (side == PRIMARY) begin
       rst_n <= 1'b1;
       #1;
@@ -871,7 +872,6 @@ module tb_gang;
     end else begin
       rst_n_secondary <= 1'b1;
     end
-    release_cycle = cycle + 1;
     side_up[side] = 1'b1;
 
     reg_write(side, REG_GANG, side == PRIMARY ? GANG_PRIMARY_ON : GANG_SECONDARY_ON);
