@@ -444,6 +444,7 @@ module tb_gang;
   // and stops, two cycles of the pair view after the cycle in which the
   // write takes effect, and the resets.
   bit     side_up    [SIDES];
+  bit     alone      [SIDES];
   bit     single_reset;
   bit     pair_tx;
   bit     pair_rx;
@@ -488,6 +489,19 @@ module tb_gang;
     return 1'b1;
   endfunction
 
+  // The line of an instance that joins the pair may fall for a few cycles
+  // before the pair line starts, and is checked for gaps after that.
+  task automatic rejoin_line(input int side);
+    if (side == PRIMARY) u_line_p.stop_allowed <= 1'b1;
+    else u_line_s.stop_allowed <= 1'b1;
+    @(posedge clk);
+    for (int wait_count = 0; wait_count < 8 && line_tx_valid[side] === 1'b1; wait_count++)
+      @(posedge clk);
+    @(posedge clk);
+    if (side == PRIMARY) u_line_p.stop_allowed <= 1'b0;
+    else u_line_s.stop_allowed <= 1'b0;
+  endtask
+
   task automatic pair_update(input int side, input bit gang_written, input longint at);
     bit tx_now;
     bit rx_now;
@@ -514,11 +528,15 @@ module tb_gang;
     end
 
     // An instance without GANG.ENABLE transmits alone, so its line may stop
-    // and start again until the pair transmit direction starts.
+    // and start again, and it stops once more when it joins the pair.
     if (alone_now) begin
       if (side == PRIMARY) u_line_p.stop_allowed <= 1'b1;
       else u_line_s.stop_allowed <= 1'b1;
     end
+    if (alone[side] && !alone_now && tx_now) fork
+      rejoin_line(side);
+    join_none
+    alone[side] = alone_now;
 
     // A change of GANG.ENABLE stops the directions of that instance for a
     // cycle, so the halves are compared again only after it settles.
@@ -1330,6 +1348,7 @@ module tb_gang;
       ctrl_shadow[side] = '0;
       gang_shadow[side] = '0;
       side_up[side] = 1'b0;
+      alone[side] = 1'b0;
       side_rst_n_q[side] = 1'b0;
       last_alarm_status[side] = '0;
     end
