@@ -395,16 +395,19 @@ module yf_gang_rx
   // drives the pins of all 78 macros. Out of reset the buffer is written in
   // every cycle at the slot of the next own beat, so the own beat reaches
   // only the address registers. A cycle without a beat leaves a word in that
-  // free slot, which the next beat overwrites.
+  // free slot, which the next beat overwrites. The column registers carry
+  // keep, because synthesis otherwise joins registers that are equal from
+  // reset on and hangs every macro on one of them again.
   localparam ram_shape_e SHAPE = choose_shape(1'b0, WORD_W, DEPTH);
   localparam int unsigned COLUMN_W = shape_bits(SHAPE);
   localparam int unsigned COLUMNS = shape_columns(SHAPE, WORD_W);
   localparam int unsigned TILED_W = COLUMNS * COLUMN_W;
 
-  logic          [COLUMNS-1:0] column_read_r;
-  logic          [COLUMNS-1:0] column_write_r;
-  addr_t         [COLUMNS-1:0] column_read_addr_r;
-  addr_t         [COLUMNS-1:0] column_write_addr_r;
+  (* keep *) logic  [COLUMNS-1:0] column_read_r;
+  (* keep *) logic  [COLUMNS-1:0] column_write_r;
+  (* keep *) addr_t [COLUMNS-1:0] column_read_addr_r;
+  (* keep *) addr_t [COLUMNS-1:0] column_write_addr_r;
+
   logic          [TILED_W-1:0] write_tiled;
   logic          [TILED_W-1:0] read_tiled;
   brd_lane_llr_t               read_word;
@@ -690,6 +693,33 @@ module yf_gang_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lead_lock_due |-> lock_now_d_r[LEAD_DELAY-1])
   else $error("yf_gang_rx: no pair lock where the rule gives one");
+
+  // The lead of the positions, taken by the formula of the interface and not
+  // from the lead pipeline, must flush a locked pair within LEAD_DELAY cycles
+  // of the pair view that it describes.
+  logic [GANG_COUNT_W-1:0] check_count_diff;
+  int                      check_lead;
+  logic                    check_beyond;
+
+  always_comb begin
+    check_count_diff = position_r[PRIMARY].count - position_r[SECONDARY].count;
+    check_lead = int'(position_r[PRIMARY].beat) - int'(position_r[SECONDARY].beat);
+    check_beyond = 1'b0;
+    if (check_count_diff == GANG_COUNT_W'(1)) begin
+      check_lead = check_lead + int'(BRD_FRAME_BEATS);
+    end else if (check_count_diff == '1) begin
+      check_lead = check_lead - int'(BRD_FRAME_BEATS);
+    end else if (check_count_diff != '0) begin
+      check_beyond = 1'b1;
+    end
+    check_beyond = position_r[PRIMARY].valid && position_r[SECONDARY].valid &&
+        (check_beyond || check_lead > int'(GANG_LEAD_MAX) || check_lead < -int'(GANG_LEAD_MAX));
+  end
+
+  a_lead_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      locked_r && check_beyond |-> ##[0:LEAD_DELAY-1] flush)
+  else $error("yf_gang_rx: lead beyond the limit without a flush of the pair");
 
   a_partner_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
