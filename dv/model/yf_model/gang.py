@@ -21,6 +21,8 @@ COUNT_MAJORITY = COUNT_COPIES // 2              # more than 22 negative reads 1
 COUNT_MODULO = 1 << COUNT_W
 LEAD_MAX = 32
 DESKEW_BEATS = 64
+LATENCY_LIMIT = 512
+PAIR_VIEW = 2
 
 # The flush of the pair is decided in the pair view, two cycles after the
 # line event, and the exchange adds up to 8 cycles, so pair beats that
@@ -412,3 +414,85 @@ def predict(pair, ends):
     views = {role: pair.instance(role) for role in ROLES}
     expected = {role: rx_check.predict(views[role], ends) for role in ROLES}
     return views, expected
+
+
+def line_beat_cycles(pair, role, stimulus, lock):
+    """Cycles of the line beats taken in the run segment of a pair lock, and
+    the stream position of the first bit of the pair's first frame."""
+    framer = pair.framers[role]
+    start = pair.locks[lock]["line_beats"][role]
+    line_lock = framer.beats[start].lock
+    frame = sum(1 for beat in framer.beats[:start]
+                if beat.lock == line_lock and beat.frame_beat == 0)
+    position = framer.locks[line_lock]["position"] + frame * rx.FRAME_POSITIONS
+    segment_of_cycle = np.cumsum(np.diff(np.concatenate([[0], stimulus.run])) == 1)
+    taken = np.flatnonzero(stimulus.valid)
+    taken = taken[stimulus.run[taken] == 1]
+    taken = taken[segment_of_cycle[taken] == segment_of_cycle[pair.locks[lock]["cycle"]]]
+    return taken, position
+
+
+# =============================================================================
+# Host beats counted as FIFO drops
+# =============================================================================
+class ArrivalLimit:
+    """Last cycle in which a predicted host beat can enter the output FIFO.
+
+    With both lines valid in every cycle and an empty FIFO, a host beat
+    leaves within LATENCY_LIMIT cycles of the later line beat of its first
+    bit. The part of that from the first bit to the frame beat that completes
+    the beat is counted in line beats, so line gaps do not move the limit
+    past the fixed egress delay.
+    """
+
+    def __init__(self, pair, stimuli):
+        from . import rx_check
+        self.pair = pair
+        self.stimuli = stimuli
+        self.first_position, _ = rx_check.host_beat_positions()
+        self.completing = {(beat.lock, beat.cycle): beat for beat in pair.beats}
+        self.lines = {}
+
+    def _line(self, role, lock):
+        if (role, lock) not in self.lines:
+            self.lines[role, lock] = line_beat_cycles(self.pair, role, self.stimuli[role], lock)
+        return self.lines[role, lock]
+
+    def __call__(self, beat):
+        completing = self.completing[beat.lock, beat.cycle]
+        later, distance = -1, 0
+        for order, role in enumerate(ROLES):
+            cycles, base = self._line(role, beat.lock)
+            first = (base + beat.frame * rx.FRAME_POSITIONS +
+                     int(self.first_position[beat.position])) // rx.BEAT_W
+            done = self.pair.framers[role].beats[completing.line_beats[order]].cycle
+            last = int(np.searchsorted(cycles, done))
+            if int(cycles[first]) > later:
+                later, distance = int(cycles[first]), last - first
+        return beat.cycle + LATENCY_LIMIT - distance
+
+
+def stop_drop(beat, certain, arrival, resets=(), empty=()):
+    """Count of a host beat left out after the last received beat of its run.
+
+    Returns the cycles in which CNT_FIFO_DROPS of the instance can count it
+    and whether it must be counted. Such a beat was dropped at a full FIFO on
+    arrival, or held in the FIFO and counted after the stop that emptied it,
+    or still in the egress pipeline at the stop, which discards it uncounted.
+    `certain` says whether the beat completed, `arrival` gives the last cycle
+    in which it can enter the FIFO, `resets` are the cycles of the instance's
+    own i_rst_n and `empty` the cycles in which its FIFO is known to be empty.
+    """
+    end = beat.end
+    if any(beat.cycle < reset and (end is None or reset <= end) for reset in resets):
+        # the own reset empties the FIFO and clears the counters with it
+        return (beat.cycle,), False
+    limit = arrival(beat)
+    if any(limit <= cycle and (end is None or cycle < end) for cycle in empty):
+        # it came before the FIFO was empty, so it was dropped on arrival
+        return (beat.cycle,), certain
+    if end is None:
+        return (beat.cycle,), False
+    # the partner of a reset instance empties its FIFO PAIR_VIEW cycles after
+    # the reset and logs the stop then, so arrival is sure only before that
+    return (beat.cycle, end), certain and limit < end - PAIR_VIEW

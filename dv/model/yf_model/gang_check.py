@@ -52,10 +52,16 @@ ROLES = gang.ROLES
 NAMES = {"p": "primary", "s": "secondary"}
 PARTNER = {"p": "s", "s": "p"}
 
-LATENCY_LIMIT = 512
+LATENCY_LIMIT = gang.LATENCY_LIMIT
 RECOVERY_FRAMES = 4
 
+GANG_FORMED = 1 << 1
 GANG_LOCKED = 1 << 2
+GANG_LEAD_VALID = 1 << 3
+GANG_RX_RUN = 1 << 5
+STATUS_RX_LOCKED = 1 << 4
+INT_RECEIVE = rx_counters.INT_RX_LOCK | rx_counters.INT_RX_LOCK_LOSS | rx_counters.INT_RX_LOS | \
+    rx_counters.INT_FIFO_DROP
 INT_LEAD = 1 << 1
 INT_FLUSH = 1 << 2
 INT_LOCK = 1 << 3
@@ -64,6 +70,10 @@ INT_LOCK = 1 << 3
 # this close to it, as for the counter snapshots.
 QUIET_BEFORE = rx_counters.QUIET_BEFORE
 QUIET_AFTER = rx_counters.QUIET_AFTER
+
+# tb_gang takes the end snapshot after o_rx_tvalid has stayed low for 600
+# cycles, so both FIFOs are empty this many cycles before its access phase.
+IDLE_MARGIN = 10
 
 
 def suffixed(path, role):
@@ -155,9 +165,15 @@ def register_reads(records, role, key):
 class PairEvents(rx_counters.Events):
     """Counted events of one instance of the pair: row counts of its line,
     frame starts, losses and locks of its line, and the host beats of its
-    half. The pair decides whether a beat near a flush is certain."""
+    half. The pair decides whether a beat near a flush is certain.
 
-    def __init__(self, pair, view, rows, expected, out_cycle, out_user, out_data):
+    A beat left out before a received beat of its own run was dropped at a
+    full FIFO. One left out after the last received beat of its run is
+    counted as gang.stop_drop gives, in one of several cycles.
+    """
+
+    def __init__(self, pair, view, rows, expected, out_cycle, out_user, out_data, arrival,
+                 resets=(), empty=()):
         framer = view.framer
         self.model = framer
         self.pair = pair
@@ -167,8 +183,12 @@ class PairEvents(rx_counters.Events):
         self.los = [e.cycle for e in framer.events if e.kind == "los"]
         self.locks = [lock["cycle"] for lock in framer.locks]
         self.framer_optional = {(beat.lock, beat.cycle): beat.optional for beat in view.beats}
+        self.arrival = arrival
+        self.resets = list(resets)
+        self.empty = list(empty)
         self.failed = []
         self.drops = []
+        self.stop_drops = []    # (cycles it can be counted in, certain)
         self.unmatched = self._deliveries(expected, out_cycle, out_user, out_data)
 
     def _certain(self, beat):
@@ -179,8 +199,78 @@ class PairEvents(rx_counters.Events):
         end = self.pair.locks[beat.lock].get("end_cycle")
         return end is not None and end - beat.cycle > gang.FLUSH_MARGIN
 
+    def _left_at_stop(self, beat):
+        self.stop_drops.append(gang.stop_drop(beat, self._certain(beat), self.arrival,
+                                              self.resets, self.empty))
+
+    def _deliveries(self, expected, out_cycle, out_user, out_data):
+        next_beat = 0
+        for index in range(len(out_data)):
+            start = next_beat
+            while next_beat < len(expected) and \
+                    not np.array_equal(out_data[index], expected[next_beat].data):
+                next_beat += 1
+            if next_beat >= len(expected):
+                return len(out_data) - index
+            received = expected[next_beat]
+            skipped = expected[start:next_beat]
+            after_drop = False
+            for beat in skipped:
+                if beat.end == received.end:
+                    self.drops.append((beat.cycle, self._certain(beat)))
+                    after_drop |= self._certain(beat)
+                else:
+                    self._left_at_stop(beat)
+            flag = received.flag or after_drop
+            if flag or skipped:
+                self.failed.append((int(out_cycle[index]), bool(flag)))
+            next_beat += 1
+        for beat in expected[next_beat:]:
+            self._left_at_stop(beat)
+        return 0
+
+    def counts(self, since, until):
+        allowed = super().counts(since, until)
+        low, high = allowed["drops"][0], allowed["drops"][-1]
+        for cycles, certain in self.stop_drops:
+            inside = [since <= cycle < until for cycle in cycles]
+            low += int(certain and all(inside))
+            high += int(any(inside))
+        allowed["drops"] = list(range(low, high + 1))
+        return allowed
+
+    def near(self, cycle):
+        close = super().near(cycle)
+        for cycles, _ in self.stop_drops:
+            close += ["FIFO drop at a stop in cycle %d" % event for event in cycles
+                      if cycle - QUIET_BEFORE <= event < cycle + QUIET_AFTER]
+        return close
+
+
+def own_resets(runs, role):
+    return sorted(cycle for kind, cycle in runs if kind == "reset_" + role)
+
+
+def empty_cycles(records, role):
+    """Cycles in which the output FIFO of an instance is empty, because
+    o_rx_tvalid of the pair is low and the halves hold the same beats."""
+    return [int(words[2]) - IDLE_MARGIN for words in role_records(records, role)
+            if words[0] == "counters" and words[1] == "end"]
+
+
+def pair_events(pair, views, expected, outputs, stimuli, runs, records):
+    rows = gang.line_rows(views)
+    arrival = gang.ArrivalLimit(pair, stimuli)
+    return {role: PairEvents(pair, views[role], rows[role], expected[role], *outputs[role],
+                             arrival, own_resets(runs, role), empty_cycles(records, role))
+            for role in ROLES}
+
 
 def check_counters(report, role, events, records):
+    """Every snapshot of an instance against the model. The counters count
+    from the last clear, or from the instance's own i_rst_n when that came
+    later, because the reset clears them and discards every event that the
+    instance had not yet counted."""
     snapshots = [dict(label=words[1], cycle=int(words[2]), clear=bool(int(words[3])),
                       values=[int(v) for v in words[4:12]])
                  for words in role_records(records, role) if words[0] == "counters"]
@@ -188,6 +278,7 @@ def check_counters(report, role, events, records):
     since = 0
     for snapshot in snapshots:
         cycle = snapshot["cycle"]
+        since = max([since] + [reset for reset in events.resets if reset < cycle])
         close = events.near(cycle)
         report.check(not close, "%s snapshot %s in cycle %d is too close to %s" % (
             NAMES[role], snapshot["label"], cycle, ", ".join(close[:3])))
@@ -373,7 +464,7 @@ def scoreboard(report, options, pair, role, expected, output, runs):
         rx_check.check_lost_at_end(report, pairs, skipped, unknown)
     rx_check.check_stopped_output(report, runs, out_cycle)
 
-    clean = options.mode in ("clean", "events", "latency", "recovery", "no_pair")
+    clean = options.mode in ("clean", "events", "latency", "recovery", "no_pair", "unlocked")
     wrong = 0
     for beat, index in pairs:
         where = rx_check.check_beat(report, beat, index, out_cycle, out_data, out_user,
@@ -393,22 +484,6 @@ def scoreboard(report, options, pair, role, expected, output, runs):
 # =============================================================================
 # Latency
 # =============================================================================
-def line_beat_cycles(pair, role, stimulus, lock):
-    """Cycles of the line beats taken in the run segment of a pair lock, and
-    the stream position of the first bit of the pair's first frame."""
-    framer = pair.framers[role]
-    start = pair.locks[lock]["line_beats"][role]
-    line_lock = framer.beats[start].lock
-    frame = sum(1 for beat in framer.beats[:start]
-                if beat.lock == line_lock and beat.frame_beat == 0)
-    position = framer.locks[line_lock]["position"] + frame * rx.FRAME_POSITIONS
-    segment_of_cycle = np.cumsum(np.diff(np.concatenate([[0], stimulus.run])) == 1)
-    taken = np.flatnonzero(stimulus.valid)
-    taken = taken[stimulus.run[taken] == 1]
-    taken = taken[segment_of_cycle[taken] == segment_of_cycle[pair.locks[lock]["cycle"]]]
-    return taken, position
-
-
 def check_latency(report, options, pair, stimuli, matched):
     """Latency from the later of the two line beats that carry the first bit
     of a host beat, for host beats whose lines were valid in every cycle."""
@@ -421,7 +496,7 @@ def check_latency(report, options, pair, stimuli, matched):
             later = 0
             steady = True
             for line in ROLES:
-                cycles, base = line_beat_cycles(pair, line, stimuli[line], beat.lock)
+                cycles, base = gang.line_beat_cycles(pair, line, stimuli[line], beat.lock)
                 number = (base + beat.frame * rx.FRAME_POSITIONS + first_position[beat.position]) \
                     // rx.BEAT_W
                 if number >= len(cycles):
@@ -471,6 +546,52 @@ def check_no_pair(report, pair, outputs, records):
                      "must be set in every one" % (NAMES[role], ["0x%02x" % v for v in late]))
     print("model: lead beyond the limit from cycle %s, values %s" % (
         leads[:1], sorted({lead for _, lead in pair.leads})[:6]))
+
+
+def check_unlocked(report, pair, inputs, outputs, runs, records):
+    """Neither line finds the FAW of its port's role, as with swapped lines:
+    both receivers stay unlocked in a formed pair, no line has a position,
+    and no host beat leaves."""
+    for role in ROLES:
+        framer = pair.framers[role]
+        report.check(not framer.locks, "the model locks the line on the %s port in cycles %s" % (
+            NAMES[role], [lock["cycle"] for lock in framer.locks]))
+    report.check(not pair.locks and not pair.leads and not pair.events,
+                 "the pair model locks, positions a line or flushes: locks %s, events %s" % (
+                     [lock["cycle"] for lock in pair.locks], pair.events[:4]))
+    last_beat = max(int(cycles.max(initial=0)) for cycles, _ in inputs.values())
+    running = [(start, stop) for (kind, start), (_, stop) in zip(runs, runs[1:])
+               if kind == "start"]
+
+    for role in ROLES:
+        report.check(len(outputs[role][0]) == 0, "%s: %d host beats left without a lock" % (
+            NAMES[role], len(outputs[role][0])))
+        status = register_reads(records, role, "status")
+        report.check(bool(status) and all(not value & STATUS_RX_LOCKED for _, value in status),
+                     "%s STATUS reads %s, RX_LOCKED must be 0 in every one" % (
+                         NAMES[role], ["0x%x" % value for _, value in status]))
+        causes = register_reads(records, role, "int_status")
+        report.check(bool(causes) and all(not value & INT_RECEIVE for _, value in causes),
+                     "%s INT_STATUS reads %s, RX_LOCK, RX_LOCK_LOSS, RX_LOS and FIFO_DROP must "
+                     "be 0 in every one" % (NAMES[role], ["0x%x" % value for _, value in causes]))
+
+        # reads while the pair receive direction runs, the last after both lines
+        inside = [(cycle, value) for cycle, value in register_reads(records, role, "gang_status")
+                  if any(start <= cycle < stop for start, stop in running)]
+        report.check(any(cycle > last_beat for cycle, _ in inside),
+                     "%s: no GANG_STATUS read in the run after the last line beat in cycle %d" % (
+                         NAMES[role], last_beat))
+        for cycle, value in inside:
+            report.check(value & (GANG_FORMED | GANG_RX_RUN | GANG_LOCKED | GANG_LEAD_VALID) ==
+                         GANG_FORMED | GANG_RX_RUN,
+                         "%s GANG_STATUS 0x%02x in cycle %d, expected FORMED and RX_RUN without "
+                         "LOCKED and LEAD_VALID" % (NAMES[role], value, cycle))
+        leads = register_reads(records, role, "gang_lead")
+        report.check(bool(leads) and all(value == 0 for _, value in leads),
+                     "%s GANG_LEAD reads %s without a position, 0 expected" % (
+                         NAMES[role], [value for _, value in leads]))
+        print("%s: %d GANG_STATUS reads while the pair receive direction runs" % (
+            NAMES[role], len(inside)))
 
 
 def check_recovery(report, options, pair, inputs, matched):
@@ -538,12 +659,12 @@ def check_events(report, pair, runs, spans, outputs, expected):
                                               missing))
 
 
-def check_loopback(report, pair, views, expected, outputs, records):
+def check_loopback(report, pair, views, expected, outputs, stimuli, runs, records):
     """SD rises on the line with errors alone, with counts by line."""
-    rows = gang.line_rows(views)
+    events_of = pair_events(pair, views, expected, outputs, stimuli, runs, records)
     seen = {}
     for role in ROLES:
-        events = PairEvents(pair, views[role], rows[role], expected[role], *outputs[role])
+        events = events_of[role]
         check_counters(report, role, events, records)
         path = write_view(records, role)
         seen[role] = rx_counters.check_alarms(report, views[role], expected[role], *outputs[role],
@@ -585,6 +706,8 @@ def check(options):
 
     if options.mode == "no_pair":
         check_no_pair(report, pair, outputs, records)
+    elif options.mode == "unlocked":
+        check_unlocked(report, pair, inputs, outputs, runs, records)
     else:
         report.check(bool(pair.locks), "the pair model never locks on the driven lines")
         for lock in pair.locks:
@@ -601,11 +724,10 @@ def check(options):
         matched[role] = (pairs, outputs[role][0], outputs[role][1])
     check_registers(report, pair, records)
 
-    if options.mode == "counters":
-        rows = gang.line_rows(views)
+    if options.mode in ("counters", "unlocked"):
+        events = pair_events(pair, views, expected, outputs, stimuli, runs, records)
         for role in ROLES:
-            events = PairEvents(pair, views[role], rows[role], expected[role], *outputs[role])
-            check_counters(report, role, events, records)
+            check_counters(report, role, events[role], records)
     elif options.mode == "latency":
         check_latency(report, options, pair, stimuli, matched)
     elif options.mode == "recovery":
@@ -613,7 +735,7 @@ def check(options):
     elif options.mode == "events":
         check_events(report, pair, runs, spans, outputs, expected)
     elif options.mode == "loopback":
-        check_loopback(report, pair, views, expected, outputs, records)
+        check_loopback(report, pair, views, expected, outputs, stimuli, runs, records)
 
     print("%d checks, %d failed" % (report.checks, report.failures))
     if report.checks == 0 or report.failures:
@@ -643,7 +765,8 @@ def build_parser():
 
     chk = sub.add_parser("check")
     chk.add_argument("--mode", required=True, choices=[
-        "clean", "awgn", "counters", "latency", "no_pair", "recovery", "events", "loopback"])
+        "clean", "awgn", "counters", "latency", "no_pair", "unlocked", "recovery", "events",
+        "loopback"])
     chk.add_argument("--impairment", type=line_option, metavar="LINE:BEAT",
                      help="line (p or s) and line beat of the impairment of a recovery test")
     chk.add_argument("--segments", type=int, default=1, help="transmit starts expected")

@@ -132,6 +132,64 @@ class Receive(unittest.TestCase):
                 if locks:
                     self.assertEqual(pair.locks[0]["lead"], skews["s"] - skews["p"])
 
+    def test_swapped_lines(self):
+        """With each line on the port of the other role neither framer
+        finds its FAW, so no line has a position and the pair never locks."""
+        _, _, lines = random_pair(2)
+        stimuli = pair_stimuli({"p": lines["s"], "s": lines["p"]}, {"p": 0, "s": 0},
+                               300 * tx.BEAT_W + 77)
+        pair = gang.PairModel().run(stimuli)
+        for role in gang.ROLES:
+            self.assertEqual(pair.framers[role].locks, [], role)
+        self.assertEqual((pair.locks, pair.leads, pair.events, pair.beats), ([], [], [], []))
+
+    def test_arrival_limit(self):
+        """The last cycle in which a host beat can enter the FIFO lies a fixed
+        number of cycles after its completion for each position, within the
+        latency limit, with or without line gaps."""
+        fixed = {}
+        for gap_percent in (0, 3):
+            with self.subTest(gap_percent=gap_percent):
+                rng, _, lines = random_pair(2)
+                stimuli = pair_stimuli(lines, {"p": 6, "s": 0}, 300 * tx.BEAT_W + 77, rng,
+                                       gap_percent)
+                pair = gang.PairModel().run(stimuli)
+                _, expected = gang.predict(pair, [])
+                arrival = gang.ArrivalLimit(pair, stimuli)
+                for beat in expected["p"]:
+                    after = arrival(beat) - beat.cycle
+                    self.assertGreater(after, 0)
+                    self.assertLess(after, gang.LATENCY_LIMIT)
+                    self.assertEqual(fixed.setdefault(beat.position, after), after,
+                                     (gap_percent, beat.frame, beat.position))
+        self.assertGreater(len(fixed), tx.FRAME_HOST_BEATS // 2)
+
+    def test_stop_drop(self):
+        """Where a host beat left out after the last received beat of its run
+        can be counted, and whether it must be."""
+        def beat(cycle, end):
+            return rx_check.Expected(0, 0, 0, 0, None, 0, cycle, False, end,
+                                     None if end is None else "stop")
+
+        def arrival(item):
+            return item.cycle + 40
+
+        self.assertEqual(gang.stop_drop(beat(1000, 1100), True, arrival), ((1000, 1100), True))
+        self.assertEqual(gang.stop_drop(beat(1000, 1100), False, arrival), ((1000, 1100), False))
+        self.assertEqual(gang.stop_drop(beat(1000, 1041), True, arrival), ((1000, 1041), False))
+        self.assertEqual(gang.stop_drop(beat(1000, 1043), True, arrival), ((1000, 1043), True))
+        self.assertEqual(gang.stop_drop(beat(1000, 1100), True, arrival, resets=[1098]),
+                         ((1000,), False))
+        self.assertEqual(gang.stop_drop(beat(1000, 1100), True, arrival, resets=[900]),
+                         ((1000, 1100), True))
+        self.assertEqual(gang.stop_drop(beat(1000, 5000), True, arrival, empty=[3590]),
+                         ((1000,), True))
+        self.assertEqual(gang.stop_drop(beat(1000, 5000), True, arrival, empty=[1020]),
+                         ((1000, 5000), True))
+        self.assertEqual(gang.stop_drop(beat(1000, 3500), True, arrival, empty=[3590]),
+                         ((1000, 3500), True))
+        self.assertEqual(gang.stop_drop(beat(1000, None), True, arrival), ((1000,), False))
+
     def test_noisy_line(self):
         """With the secondary's line noisy, its counts by line hold the
         corrections. The primary's count nothing once the rows that the
