@@ -116,6 +116,11 @@ SYNTH_STUB_TIMES ?= 1
 # The top is no box of another run and writes no port times (SYNTH_PORTS=0).
 SYNTH_PORTS ?= $(if $(filter $(TOP),$(SYNTH_TOP)),0,1)
 
+# A run with boxes writes the worst path between every pair of its boxes,
+# ports and own logic, setup at the slow corner and hold at the fast one
+# (pairs_<corner>.txt).
+SYNTH_PAIRS ?= $(if $(strip $(SYNTH_KEEP)$(SYNTH_BUDGET)),1,0)
+
 # Each input pin of a stub loads its driver with about one register data pin
 # (fF), because the logic behind it is not seen. Each output has the slew of
 # a register output with a light load (ps).
@@ -139,8 +144,10 @@ SYNTH_NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
 SYNTH_GATES   ?= 1
 
 # Corners that synth-time times; a run that a lack of memory stopped at one
-# corner can be finished at the other.
+# corner can be finished at the other. The corners run at once, one process
+# each, unless SYNTH_CORNERS_AT_ONCE=0.
 SYNTH_CORNERS ?= ss ff
+SYNTH_CORNERS_AT_ONCE ?= 1
 SYNTH_BOX_LIBS = $(foreach box,$(SYNTH_BOXES),$(SYNTH_BUILD)/$(box)/$(box)_$(1).lib)
 
 # OpenSTA reads plain Liberty only, so every file is unpacked once.
@@ -197,17 +204,22 @@ SYNTH_STC_UNITS := \
 # timed on its shell. A part that holds boxes of its own names them in
 # SYNTH_BOXES_<part>, and its figures count them.
 SYNTH_PARTS        := yf_siso yf_bch_hd_word yf_bch_hd_stc
-SYNTH_BUDGET_PARTS := yf_brd_win_lane yf_stc_win yf_ham_sd
+SYNTH_BUDGET_PARTS := yf_brd_win_lane yf_stc_win yf_ham_sd yf_brd_win_timing yf_brd_win_rings \
+                      yf_brd_win_egress_row yf_brd_win_arrival yf_brd_win_final
 SYNTH_KEEP_yf_brd_win_lane := yf_brd_win_soft yf_brd_win_stage4 yf_brd_win_hard
 SYNTH_KEEP_yf_stc_win      := yf_stc_win_arrival yf_stc_win_timing yf_stc_win_banks yf_stc_win_decode \
                               yf_stc_win_final
 SYNTH_BOXES_yf_stc_win     := yf_bch_hd_stc
 SYNTH_TOP_BOXES = $(filter-out $(foreach part,$(SYNTH_BUDGET_PARTS),$(SYNTH_BOXES_$(part))),$(SYNTH_PARTS))
 
+# The top takes every unit and decoder part as a box of its port times, so
+# that its own run holds only the wiring of the decoders and the idle gates.
+SYNTH_TOP_BUDGET = $(SYNTH_BUDGET_PARTS) $(foreach pair,$(SYNTH_UNITS),$(firstword $(subst :, ,$(pair))))
+
 # =============================================================================
 # One run
 # =============================================================================
-.PHONY: synth synth-one synth-time synth-kept synth-models synth-summary synth-total synth-units \
+.PHONY: synth synth-top synth-one synth-time synth-kept synth-models synth-summary synth-total synth-units \
         synth-stc-units synth-table
 
 # synth-time times a netlist again without building it anew.
@@ -286,12 +298,11 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  done; \
 	done
 
-	@# Setup and hold at both corners on the netlist, its figures at the
+	@# Setup and hold at both corners at once on the netlist, its figures at the
 	@# slow corner (they are the same at both), a timing model of the
 	@# netlist at each corner for a run that takes it as a box, and the
 	@# times of its ports for a run that takes it as a budgeted box
 	@for corner in $(SYNTH_CORNERS); do \
-	  status=0; \
 	  if [[ $$corner == ss ]]; then libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(call SYNTH_BOX_LIBS,ss)"; \
 	  else libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_FF)) $(call SYNTH_BOX_LIBS,ff)"; fi; \
 	  stubs=$$(ls $(SYNTH_DIR)/stubs/*.$$corner.max.lib 2>/dev/null || true); \
@@ -309,6 +320,11 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	    if [[ $$corner == ss ]]; then \
 	      echo "set macro_cells {$(SYNTH_MACROS)}"; \
 	      echo "source tools/sta_figures.tcl"; fi; \
+	    if (( $(SYNTH_PAIRS) )); then \
+	      echo "set macro_cells {$(SYNTH_MACROS)}"; \
+	      echo "set pairs_file $(SYNTH_DIR)/pairs_$$corner.txt"; \
+	      echo "set pairs_bound $$([[ $$corner == ss ]] && echo max || echo min)"; \
+	      echo "source tools/sta_pairs.tcl"; fi; \
 	    if (( $(SYNTH_MODEL) )); then \
 	      echo "write_timing_model -library_name $(SYNTH_TOP)_$$corner $(SYNTH_DIR)/$(SYNTH_TOP)_$$corner.lib"; fi; \
 	    if (( $(SYNTH_PORTS) )); then \
@@ -317,7 +333,17 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	    echo "exit"; } > $(SYNTH_DIR)/sta_$$corner.tcl; \
 	  rm -f $(SYNTH_DIR)/ports_$$corner.txt; \
 	  $(SYNTH_LIMIT) sta -no_init -no_splash -exit $(SYNTH_DIR)/sta_$$corner.tcl \
-	    > $(SYNTH_DIR)/sta_$$corner.rpt 2>&1 || status=$$?; \
+	    > $(SYNTH_DIR)/sta_$$corner.rpt 2>&1 & \
+	  declare "process_$$corner=$$!"; \
+	  if (( ! $(SYNTH_CORNERS_AT_ONCE) )); then \
+	    status=0; wait $$! || status=$$?; declare "status_$$corner=$$status"; declare "process_$$corner="; fi; \
+	done; \
+	for corner in $(SYNTH_CORNERS); do \
+	  process=process_$$corner; [[ -n $${!process} ]] || continue; \
+	  status=0; wait $${!process} || status=$$?; declare "status_$$corner=$$status"; \
+	done; \
+	for corner in $(SYNTH_CORNERS); do \
+	  status=status_$$corner; status=$${!status}; \
 	  if (( status != 0 )); then \
 	    tail -20 $(SYNTH_DIR)/sta_$$corner.rpt; \
 	    echo "synth: FAILED, timing of $(SYNTH_TOP) at $$corner with exit status $$status"; exit 1; fi; \
@@ -327,6 +353,8 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	    echo "synth: FAILED, no timing model of $(SYNTH_TOP) at $$corner"; exit 1; fi; \
 	  if (( $(SYNTH_PORTS) )) && ! test -s $(SYNTH_DIR)/ports_$$corner.txt; then \
 	    echo "synth: FAILED, no port times of $(SYNTH_TOP) at $$corner"; exit 1; fi; \
+	  if (( $(SYNTH_PAIRS) )) && ! grep -q '^pairs [0-9]' $(SYNTH_DIR)/sta_$$corner.rpt; then \
+	    echo "synth: FAILED, no table of box pairs of $(SYNTH_TOP) at $$corner"; exit 1; fi; \
 	done
 
 	@if (( $(SYNTH_MODEL) )); then $(MAKE) --no-print-directory synth-models; fi
@@ -381,8 +409,14 @@ synth-models:
 	  mv $$model.part $$model; \
 	done
 
-# Worst slacks of a summary, setup and hold at both corners
-SYNTH_WORST := worst_ss_setup_ws_ps worst_ff_setup_ws_ps worst_ss_hold_ws_ps worst_ff_hold_ws_ps
+# Worst slacks of a summary, setup and hold at both corners. The worst slacks
+# count every path of a run and of its kept modules and model cells, with the
+# budgets of the unit constraints at their ports. The design slacks count the
+# paths that no parent sees: from register to register in a run that writes
+# port times (sta_ports.tcl), and every path of the top, whose boxes carry
+# their port times.
+SYNTH_WORST  := worst_ss_setup_ws_ps worst_ff_setup_ws_ps worst_ss_hold_ws_ps worst_ff_hold_ws_ps
+SYNTH_DESIGN := design_ss_setup_ws_ps design_ff_setup_ws_ps design_ss_hold_ws_ps design_ff_hold_ws_ps
 
 # The summary alone, from the reports of a run. Cells, registers, area and
 # macros are counted by OpenSTA on the timed netlist, and a run with kept
@@ -401,7 +435,19 @@ synth-summary:
 	  declare "setup_tns_$$corner=$$(awk '$$1 == "tns" && $$2 == "max" {print $$3}' $$rpt)"; \
 	  declare "hold_$$corner=$$(awk '$$1 == "worst" && $$3 == "min" {print $$4}' $$rpt)"; \
 	  declare "hold_tns_$$corner=$$(awk '$$1 == "tns" && $$2 == "min" {print $$3}' $$rpt)"; \
+	  declare "inner_setup_$$corner=$$(awk '$$1 == "inner" && $$4 == "max" {print $$5}' $$rpt)"; \
+	  declare "inner_hold_$$corner=$$(awk '$$1 == "inner" && $$4 == "min" {print $$5}' $$rpt)"; \
 	done; \
+	if (( $(SYNTH_PORTS) )); then \
+	  for value in "$$inner_setup_ss" "$$inner_hold_ss" "$$inner_setup_ff" "$$inner_hold_ff"; do \
+	    [[ -n $$value ]] || { echo "synth: FAILED, an inner slack is missing from the reports of $(SYNTH_DIR)"; exit 1; }; \
+	  done; \
+	  design_ss_setup=$$inner_setup_ss; design_ff_setup=$$inner_setup_ff; \
+	  design_ss_hold=$$inner_hold_ss; design_ff_hold=$$inner_hold_ff; \
+	else \
+	  design_ss_setup=$$setup_ss; design_ff_setup=$$setup_ff; design_ss_hold=$$hold_ss; design_ff_hold=$$hold_ff; \
+	fi; \
+	lower() { awk -v a=$$1 -v b=$$2 'BEGIN {print (b < a) ? b : a}'; }; \
 	sta_start=$$(awk '/^Startpoint/ {print $$2; exit}' $(SYNTH_DIR)/sta_ss.rpt); \
 	sta_end=$$(awk '/^Endpoint/ {print $$2; exit}' $(SYNTH_DIR)/sta_ss.rpt); \
 	sta_depth=$$(awk '/^Endpoint/ {n++} n == 1 && /^ *-?[0-9.]+ +-?[0-9.]+ [v^] .*\(/ && !/\/(CLK|clk) / && !/\(in\)/ {c++} \
@@ -421,8 +467,12 @@ synth-summary:
 	    count=$$(grep -cE "^[[:space:]]*$$name[[:space:]]" $(SYNTH_TIMED) || true); \
 	    (( count > 0 )) || continue; \
 	    kept="$$kept $$name:$$count"; \
-	    for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST); do \
+	    for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST) $(SYNTH_DESIGN); do \
 	      [[ -n $$(figure $$part/summary.txt $$key) ]] || { echo "synth: FAILED, $$key of $$name is missing"; exit 1; }; \
+	    done; \
+	    for check in ss_setup ff_setup ss_hold ff_hold; do \
+	      own=design_$$check; \
+	      declare "design_$$check=$$(lower $${!own} $$(figure $$part/summary.txt design_$${check}_ws_ps))"; \
 	    done; \
 	    cells=$$(( cells + count * $$(figure $$part/summary.txt cells) )); \
 	    registers=$$(( registers + count * $$(figure $$part/summary.txt registers) )); \
@@ -451,8 +501,12 @@ synth-summary:
 	  (( count > 0 )) || continue; \
 	  dir=$(SYNTH_BUILD)/$$box; \
 	  test -f $$dir/summary.txt || { echo "synth: missing $$dir/summary.txt"; exit 1; }; \
-	  for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST); do \
+	  for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST) $(SYNTH_DESIGN); do \
 	    [[ -n $$(figure $$dir/summary.txt $$key) ]] || { echo "synth: FAILED, $$key of $$box is missing"; exit 1; }; \
+	  done; \
+	  for check in ss_setup ff_setup ss_hold ff_hold; do \
+	    own=design_$$check; \
+	    declare "design_$$check=$$(lower $${!own} $$(figure $$dir/summary.txt design_$${check}_ws_ps))"; \
 	  done; \
 	  cells=$$(( cells + count * $$(figure $$dir/summary.txt cells) )); \
 	  registers=$$(( registers + count * $$(figure $$dir/summary.txt registers) )); \
@@ -484,7 +538,9 @@ synth-summary:
 	    sta_ff_hold_ws_ps $$hold_ff sta_ff_hold_tns_ps $$hold_tns_ff \
 	    sta_critical_start $$sta_start sta_critical_end $$sta_end sta_critical_cells $$sta_depth \
 	    worst_ss_setup_ws_ps $$worst_ss_setup worst_ff_setup_ws_ps $$worst_ff_setup \
-	    worst_ss_hold_ws_ps $$worst_ss_hold worst_ff_hold_ws_ps $$worst_ff_hold; } > $(SYNTH_DIR)/summary.txt
+	    worst_ss_hold_ws_ps $$worst_ss_hold worst_ff_hold_ws_ps $$worst_ff_hold \
+	    design_ss_setup_ws_ps $$design_ss_setup design_ff_setup_ws_ps $$design_ff_setup \
+	    design_ss_hold_ws_ps $$design_ss_hold design_ff_hold_ws_ps $$design_ff_hold; } > $(SYNTH_DIR)/summary.txt
 	@if (( $(SYNTH_GATES) )); then \
 	  results=$(SYNTH_DIR)/results.rpt; \
 	  wns=$$(awk '$$1 == "worst" && $$2 == "slack" {print $$3}' $$results); \
@@ -516,11 +572,15 @@ synth-summary:
 synth:
 	@for part in $(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS); do \
 	  $(MAKE) --no-print-directory synth-part-$$part || exit 1; done
+	@$(MAKE) --no-print-directory synth-units
+	@$(MAKE) --no-print-directory synth-top
+	@$(MAKE) --no-print-directory synth-total
+
+synth-top:
 	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$(TOP) SYNTH_FILES=$(SYNTH_SOURCE)/$(FILELIST) \
 	  SYNTH_SKIP=$(SYNTH_SOURCE)/rtl/common/macros/yf_macros.f \
-	  SYNTH_BOXES="$(SYNTH_TOP_BOXES)" SYNTH_BUDGET="$(SYNTH_BUDGET_PARTS)" SYNTH_MODEL=0 \
+	  SYNTH_BOXES="$(SYNTH_TOP_BOXES)" SYNTH_BUDGET="$(SYNTH_TOP_BUDGET)" SYNTH_MODEL=0 \
 	  SYNTH_STAGES=$(SYNTH_STAGES_TOP)
-	@$(MAKE) --no-print-directory synth-total
 
 synth-part-%:
 	@$(MAKE) --no-print-directory synth-one SYNTH_TOP=$* SYNTH_FILES=$(SYNTH_SOURCE)/$(FILELIST) \
@@ -539,13 +599,21 @@ synth-total:
 	  declare "worst_$$check=$$(figure $$top worst_$${check}_ws_ps)"; \
 	  [[ -n $$(figure $$top worst_$${check}_ws_ps) ]] || { echo "synth: FAILED, worst_$${check}_ws_ps of $(TOP) is missing"; exit 1; }; \
 	done; \
-	for part in $(SYNTH_BUDGET_PARTS); do \
+	for check in ss_setup ff_setup ss_hold ff_hold; do \
+	  declare "design_$$check=$$(figure $$top design_$${check}_ws_ps)"; \
+	  [[ -n $$(figure $$top design_$${check}_ws_ps) ]] || { echo "synth: FAILED, design_$${check}_ws_ps of $(TOP) is missing"; exit 1; }; \
+	done; \
+	for part in $(SYNTH_TOP_BUDGET); do \
 	  count=$$(awk -v name=$$part '$$1 == name {print $$2}' $$top/boxes.rpt); \
 	  dir=$(SYNTH_BUILD)/$$part; \
 	  test -f $$dir/summary.txt || { echo "synth: missing $$dir/summary.txt"; exit 1; }; \
 	  [[ -n $$count ]] || { echo "synth: FAILED, $$part is missing from $$top/boxes.rpt"; exit 1; }; \
-	  for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST); do \
+	  for key in cells registers logic_area_um2 macros macro_area_um2 $(SYNTH_WORST) $(SYNTH_DESIGN); do \
 	    [[ -n $$(figure $$dir $$key) ]] || { echo "synth: FAILED, $$key of $$part is missing"; exit 1; }; \
+	  done; \
+	  for check in ss_setup ff_setup ss_hold ff_hold; do \
+	    own=design_$$check; \
+	    declare "design_$$check=$$(awk -v a=$${!own} -v b=$$(figure $$dir design_$${check}_ws_ps) 'BEGIN {print (b < a) ? b : a}')"; \
 	  done; \
 	  cells=$$(( cells + count * $$(figure $$dir cells) )); \
 	  registers=$$(( registers + count * $$(figure $$dir registers) )); \
@@ -558,10 +626,12 @@ synth-total:
 	    declare "worst_$$check=$$(awk -v a=$${!own} -v b=$$(figure $$dir worst_$${check}_ws_ps) 'BEGIN {print (b < a) ? b : a}')"; \
 	  done; \
 	done; \
-	{ printf '%-22s %s\n' top $(TOP) parts "$(SYNTH_PARTS) $(SYNTH_BUDGET_PARTS)" cells $$cells registers $$registers \
+	{ printf '%-22s %s\n' top $(TOP) parts "$(SYNTH_PARTS) $(SYNTH_TOP_BUDGET)" cells $$cells registers $$registers \
 	    logic_area_um2 $$area macros $$macros macro_area_um2 $$macro_area \
 	    worst_ss_setup_ws_ps $$worst_ss_setup worst_ff_setup_ws_ps $$worst_ff_setup \
-	    worst_ss_hold_ws_ps $$worst_ss_hold worst_ff_hold_ws_ps $$worst_ff_hold; } | tee $$top/total.txt
+	    worst_ss_hold_ws_ps $$worst_ss_hold worst_ff_hold_ws_ps $$worst_ff_hold \
+	    design_ss_setup_ws_ps $$design_ss_setup design_ff_setup_ws_ps $$design_ff_setup \
+	    design_ss_hold_ws_ps $$design_ss_hold design_ff_hold_ws_ps $$design_ff_hold; } | tee $$top/total.txt
 	@echo "synth: $(TOP) and its parts done ($(SYNTH_BUILD))"
 
 # Every unit is run even after a failure, and the target fails at the end.

@@ -6,23 +6,35 @@
 # library=, clock= (the clock pin), bound= (max or min), period= (ps),
 # share= (the part of the period outside each port in the run of the box),
 # load= (fF), slew= (ps at every output) and times= (the port times that
-# sta_ports.tcl wrote in the run of the box, or empty). Every pin is timed
-# like a register pin, so that OpenSTA takes the times from arcs rather than
-# from one constraint a pin.
+# sta_ports.tcl wrote in the run of the box, or empty). Register sides are
+# timed like register pins and paths from port to port as combinational
+# arcs, so that OpenSTA takes the times from arcs rather than from one
+# constraint a pin.
 #
 # A measured input is due at its setup required time and held until its hold
 # required time, and a measured output is valid at its latest arrival in the
-# max library and at its earliest in the min library. Any other pin keeps the
-# budget: an input is due 1 - share of the period before the edge with a hold
-# time of 0, and an output is valid 1 - share of the period after the edge,
-# or at once in the min library.
+# max library and at its earliest in the min library. An output on a path
+# from input ports has one combinational arc for each path line of the times,
+# from the input bits that it lists, with the longest delay in the max library
+# and the shortest in the min library. A port with neither has no arcs. Without
+# times every pin keeps the budget: an input is due 1 - share of the period
+# before the edge with a hold time of 0, and an output is valid 1 - share of
+# the period after the edge, or at once in the min library.
 
 BEGIN {
   budget = (1 - share) * period
   if (times != "") {
     while ((getline entry < times) > 0) {
       split(entry, field, " ")
-      if (field[3] == "measured") { kind[field[1]] = field[2]; first[field[1]] = field[4]; second[field[1]] = field[5] }
+      if (field[2] == "path") {
+        paths[field[1]]++; k = paths[field[1]]
+        path_bits[field[1], k] = field[6]; path_max[field[1], k] = field[4]; path_min[field[1], k] = field[5]
+        n = split(field[6], source, ",")
+        for (i = 1; i <= n; i++) through[source[i]] = 1
+        through[field[1]] = 1
+      } else if (field[3] == "measured") {
+        kind[field[1]] = field[2]; first[field[1]] = field[4]; second[field[1]] = field[5]
+      }
     }
     close(times)
   }
@@ -57,25 +69,44 @@ function constraint(type, value) {
   printf "      }\n"
 }
 
-function arcs(dir, name, setup, hold, delay) {
+function arcs(dir, name, setup, hold, delay, k, related) {
   if (name == clock) {
     printf "      clock : true;\n"
     return
   }
-  if (kind[name] == dir) {
-    setup = period - first[name]; hold = second[name]
-    delay = (bound == "max") ? first[name] : second[name]
-    measured++
-  } else {
-    setup = budget; hold = 0
-    delay = (bound == "max") ? budget : 0
+  if (times == "") {
     budgeted++
+    if (dir == "input") {
+      constraint("setup_rising", budget)
+      constraint("hold_rising", 0)
+    } else {
+      delay = (bound == "max") ? budget : 0
+      printf "      timing () {\n        related_pin : \"%s\";\n        timing_type : rising_edge;\n", clock
+      scalar("cell_rise", delay); scalar("cell_fall", delay)
+      scalar("rise_transition", slew); scalar("fall_transition", slew)
+      printf "      }\n"
+    }
+    return
   }
-  if (dir == "input") {
-    constraint("setup_rising", setup)
-    constraint("hold_rising", hold)
-  } else {
+  if (kind[name] == dir) measured++
+  else if (!(name in through)) open++
+  if (name in through) passing++
+  if (kind[name] == dir && dir == "input") {
+    constraint("setup_rising", period - first[name])
+    constraint("hold_rising", second[name])
+  } else if (kind[name] == dir) {
+    delay = (bound == "max") ? first[name] : second[name]
     printf "      timing () {\n        related_pin : \"%s\";\n        timing_type : rising_edge;\n", clock
+    scalar("cell_rise", delay); scalar("cell_fall", delay)
+    scalar("rise_transition", slew); scalar("fall_transition", slew)
+    printf "      }\n"
+  }
+  if (dir != "output") return
+  for (k = 1; k <= paths[name]; k++) {
+    related = path_bits[name, k]; gsub(/,/, " ", related)
+    delay = (bound == "max") ? path_max[name, k] : path_min[name, k]
+    printf "      timing () {\n        related_pin : \"%s\";\n        timing_type : combinational;\n", related
+    printf "        timing_sense : non_unate;\n"
     scalar("cell_rise", delay); scalar("cell_fall", delay)
     scalar("rise_transition", slew); scalar("fall_transition", slew)
     printf "      }\n"
@@ -109,5 +140,5 @@ END {
     printf "    }\n"
   }
   printf "  }\n}\n"
-  printf "%s %d measured %d budgeted\n", cell, measured, budgeted > "/dev/stderr"
+  printf "%s %d measured %d through %d open %d budgeted\n", cell, measured, passing, open, budgeted > "/dev/stderr"
 }
