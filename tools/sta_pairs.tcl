@@ -49,8 +49,11 @@ foreach instance [get_cells -hierarchical *] {
     set module([get_full_name $instance]) [get_property $cell name]
   }
 }
+# A clock gate lies on the clock path of every register behind it, so paths
+# from it would repeat those of the registers and boxes that it clocks.
 foreach instance [all_registers -cells] {
-  if {![box_cell [get_property $instance liberty_cell]]} {
+  set cell [get_property $instance liberty_cell]
+  if {![box_cell $cell] && ![string match ICG* [get_property $cell name]]} {
     lappend own_registers $instance
   }
 }
@@ -62,8 +65,8 @@ set module(logic) logic
 # =============================================================================
 # From each start node, the worst path to every endpoint. Paths come sorted
 # by slack, so the first of each pair is its worst. A path that a register
-# or box launches begins on the clock network, so the start named is the
-# first pin of the start node that drives a net.
+# or box launches starts at its clock pin, so the start named is the output
+# after it.
 proc scan {from_name from} {
   global pairs_bound worst start_pin end_pin via_boxes
   set ends [find_timing_paths -from $from -path_delay $pairs_bound \
@@ -75,14 +78,14 @@ proc scan {from_name from} {
       continue
     }
     set worst($key) [sta::format_time [$path_end slack] 1]
-    set pins [lreverse [[$path_end path] pins]]
-    set start_pin($key) {}
-    foreach pin $pins {
-      if {[sta::Pin_is_driver $pin] && [node_of $pin] eq $from_name} {
-        set start_pin($key) [get_full_name $pin]
-        break
-      }
+    set path [$path_end path]
+    set pins [lreverse [$path pins]]
+    set launch [[$path start_path] pin]
+    set index [lsearch -exact $pins $launch]
+    if {![sta::Pin_is_driver $launch]} {
+      incr index
     }
+    set start_pin($key) [get_full_name [lindex $pins $index]]
     set end_pin($key) [get_full_name [$path_end pin]]
     set via {}
     foreach pin $pins {

@@ -113,6 +113,11 @@ SYNTH_BUDGET ?=
 SYNTH_BUDGET_SHARE := 0.4
 SYNTH_STUB_TIMES ?= 1
 
+# Boxes of SYNTH_BUDGET that keep the budget on every pin, for a run made
+# before their own runs have written their port times. The summary names
+# them, and make synth-total refuses a top with any.
+SYNTH_BUDGET_BOXES ?=
+
 # The top is no box of another run and writes no port times (SYNTH_PORTS=0).
 SYNTH_PORTS ?= $(if $(filter $(TOP),$(SYNTH_TOP)),0,1)
 
@@ -284,7 +289,7 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  grep -qE '^[[:space:]]*(input|output)' $$stub.v || { echo "synth: FAILED, no ports of $$module in $${pair#*:}"; exit 1; }; \
 	  for corner in $(SYNTH_CORNERS); do \
 	    file=""; \
-	    if (( $(SYNTH_STUB_TIMES) )); then \
+	    if (( $(SYNTH_STUB_TIMES) )) && [[ " $(SYNTH_BUDGET_BOXES) " != *" $$module "* ]]; then \
 	      file=$$times/ports_$$corner.txt; \
 	      test -s $$file || { echo "synth: FAILED, no port times of $$module ($$file)"; exit 1; }; fi; \
 	    for bound in max min; do \
@@ -298,17 +303,28 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	  done; \
 	done
 
+	@# OpenSTA refuses the parameters that synthesis writes on a black box
+	@# instance (yf_rxfrm in the top), which a stub does not take, so the
+	@# netlist is timed from a copy without them.
 	@# Setup and hold at both corners at once on the netlist, its figures at the
 	@# slow corner (they are the same at both), a timing model of the
 	@# netlist at each corner for a run that takes it as a box, and the
 	@# times of its ports for a run that takes it as a budgeted box
-	@for corner in $(SYNTH_CORNERS); do \
+	@timed=""; \
+	for file in $(SYNTH_TIMED); do \
+	  if grep -qE '^[[:space:]]*[A-Za-z_][A-Za-z0-9_]* #\(' $$file; then \
+	    copy=$(SYNTH_DIR)/timed_$$(basename $$file); \
+	    sed -E 's/^([[:space:]]*[A-Za-z_][A-Za-z0-9_]*) #\(.*\) ([^ ]+ \()$$/\1 \2/' $$file > $$copy; \
+	    timed="$$timed $$copy"; \
+	  else timed="$$timed $$file"; fi; \
+	done; \
+	for corner in $(SYNTH_CORNERS); do \
 	  if [[ $$corner == ss ]]; then libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(call SYNTH_BOX_LIBS,ss)"; \
 	  else libs="$(call SYNTH_PLAIN,$(SYNTH_LIBS_FF)) $(call SYNTH_BOX_LIBS,ff)"; fi; \
 	  stubs=$$(ls $(SYNTH_DIR)/stubs/*.$$corner.max.lib 2>/dev/null || true); \
 	  { for lib in $$libs $(SYNTH_MACRO_LIBS); do echo "read_liberty $$lib"; done; \
 	    for stub in $$stubs; do echo "read_liberty -max $$stub"; echo "read_liberty -min $${stub%.max.lib}.min.lib"; done; \
-	    for file in $(SYNTH_TIMED); do echo "read_verilog $$file"; done; \
+	    for file in $$timed; do echo "read_verilog $$file"; done; \
 	    echo "link_design $(SYNTH_TOP)"; \
 	    echo "read_sdc $(SYNTH_SDC)"; \
 	    echo "report_checks -path_delay max -group_path_count 5 -digits 1"; \
@@ -531,6 +547,7 @@ synth-summary:
 	  if [[ -n $$kept ]]; then printf '%-22s %s\n' kept "$${kept# }" shell_cells $$own_cells \
 	    shell_registers $$own_registers shell_logic_area_um2 $$own_logic_area shell_macros $$own_macros; fi; \
 	  if [[ -n $$models ]]; then printf '%-22s %s\n' $$models; fi; \
+	  if [[ -n "$(strip $(SYNTH_BUDGET_BOXES))" ]]; then printf '%-22s %s\n' budget_boxes "$(strip $(SYNTH_BUDGET_BOXES))"; fi; \
 	  printf '%-22s %s\n' \
 	    sta_ss_setup_ws_ps $$setup_ss sta_ss_setup_tns_ps $$setup_tns_ss \
 	    sta_ss_hold_ws_ps $$hold_ss sta_ss_hold_tns_ps $$hold_tns_ss \
@@ -593,6 +610,8 @@ synth-total:
 	@top=$(SYNTH_BUILD)/$(TOP); \
 	figure() { awk -v key=$$2 '$$1 == key {print $$2; exit}' $$1/summary.txt; }; \
 	test -f $$top/summary.txt || { echo "synth: missing $$top/summary.txt"; exit 1; }; \
+	[[ -z $$(figure $$top budget_boxes) ]] || { \
+	  echo "synth: FAILED, $(TOP) was timed with budgets on $$(figure $$top budget_boxes)"; exit 1; }; \
 	cells=$$(figure $$top cells); registers=$$(figure $$top registers); area=$$(figure $$top logic_area_um2); \
 	macros=$$(figure $$top macros); macro_area=$$(figure $$top macro_area_um2); \
 	for check in ss_setup ff_setup ss_hold ff_hold; do \
