@@ -96,77 +96,55 @@ components were both decoded into other codewords.
        earlier lane assignment, lowered the BER at 13.5 dB by about 13
        percent. Not adopted.
    * - Timing closure
-     - By OpenSTA on the synthesized netlists at the slow corner, the
-       output FIFO of ``yf_egress`` now meets the clock with a register
-       copy of its enables and addresses per macro column (+302.1 ps, hold
-       +0.3 ps at the fast corner, ``make synth-units``). The bank part of
-       the staircase window has a register at every macro pin of G, the
-       write data included, loaded one beat ahead. It meets setup by
-       357.6 ps and misses hold at the fast corner by 2.6 ps on four write
-       data pins of D that its inputs reach through the source select
-       (``make synth-units`` with ``SYNTH_UNITS`` naming the part,
-       ``doc/staircase_decoder.rst`` section 5). The G write data missed
-       hold by 50 ps before. The staircase arrival met the layout estimate
-       by 6 ps before its sign tiles were taken from the next ring value
-       for these registers, and was not synthesized again. The soft
-       stages of the braided lane meet the clock with the batch select
-       registered per engine and column (+58.8 and +95.7 ps). The shell of
-       the lane missed by 1,986.8 ps at the write data and address pins of
-       its bank macros, which one AND3 and one inverter drove. Every macro
-       pin is now driven by registers of its own macro, loaded a cycle ahead
-       (2,088 per lane), and the worst path into a macro pin has 491.0
-       ps of slack at the slow corner. The shell still shows -347.8 ps on
-       the stage 3 bypass wire between the stage 2 and stage 3 boxes, which
-       the box budgets leave 0.2 of the period short whatever its delay.
-       Boxes now take the port times of their own runs, but an output on a
-       path from an input port keeps the budget, as nearly every output of
-       the hard stages does, and the soft stages have not been timed with
-       port times. Hold misses by 26.0 ps at the fast corner on the write data of a
-       G macro, one gate behind a box output (``make
-       synth-part-yf_brd_win_lane``, ``syn/README.rst`` section 7). The
-       layout estimate of the lane missed the clock by 29 ps on a port to
-       port path through the batch select of stage 4. The hard stages now
-       register that select per engine and column, and every soft and hard
-       stage registers its result set select per row, and the layouts of
-       stage 4 and stage 5 meet setup with them (+25.2 and +206.7 ps at WC,
-       ``make pnr-yf_brd_win_stage4``, ``make
-       pnr-yf_brd_win_hard.stage5``). Synthesized again with them, the
-       lane meets its layout estimate by 8 ps (``make
-       synth-part-yf_brd_win_lane``), and its kept modules were not timed
-       by OpenSTA again. ``yf_ingress`` meets
-       the clock by 0.6 ps. The top run of ``570f8ab`` has a WNS of
-       -805.0 ps on a path from the APB address through 27 gates of the
-       register decode to the alarm counter, where its estimate meets the
-       clock (``syn/README.rst`` section 7). In the window run of
-       ``570f8ab`` the arrival misses by 112.0 ps and the decode stage by
-       175.8 ps against the unit budgets at their ports, and the shell meets
-       the clock on the wires between these ports with the times measured
-       on both sides (``make synth-part-yf_stc_win`` and ``make
-       synth-time``, ``syn/README.rst`` section 6.1). The loss-of-signal output of
-       ``yf_rxfrm_pilot`` now leaves a register, and its layout meets setup
-       at WC by 95.0 ps and hold at BC by 15.0 ps (``make
-       pnr-yf_rxfrm_pilot``), where it missed setup by 41.6 ps.
+     - By OpenSTA on the synthesized netlists of ``d2507d6``, timed by parts
+       with every part and unit as a box of the port times of its own run
+       (``syn/README.rst`` sections 5 to 7), every unit, engine and part
+       meets setup at the slow corner and hold at the fast corner from
+       register to register, the least being +201.0 ps of setup in
+       ``yf_txfrm`` and +19.4 ps of hold in ``yf_egress`` (``make
+       synth-units``). The stage 3 bypass wire of the lane, which missed
+       by 347.8 ps between two budgeted boxes, meets setup by 1,269.6 ps
+       and hold by 41.9 ps with the times of both stages, and the
+       completion wire of the staircase window, which missed in the same
+       way, meets setup by 1,286.7 ps (``make
+       synth-part-yf_brd_win_lane`` and ``make synth-part-yf_stc_win``
+       with the steps of ``make synth-time``). Against the unit budgets
+       alone, the staircase arrival misses by 112.0 ps and the decode stage
+       by 175.8 ps at their ports, and ``yf_ingress`` meets by 0.6 ps,
+       where the window shell and the top meet the clock on the same
+       ports. The layout estimate of the staircase window misses by 228 ps
+       on a path that the window shell meets by 390.1 ps. The hold figures
+       are of ideal clocks, and the hold of the box ports in layout rests
+       on the skew between the blocks, which no run has measured. The
+       loss-of-signal output of ``yf_rxfrm_pilot`` now leaves a register,
+       and its layout meets setup at WC by 95.0 ps and hold at BC by 15.0
+       ps (``make pnr-yf_rxfrm_pilot``), where it missed setup by 41.6 ps.
    * - Whole-design timing
-     - There is no whole-design figure, and ``make synth-total`` fails for
-       want of a timed top. The staircase decoder now stands in the top as
-       parts: the word decoder as cells of its timing model inside the
-       window, and the window and the inner decoder as budgeted boxes, whose
-       stubs take the port times measured in their own runs
-       (``syn/README.rst`` section 5). On ``570f8ab`` the top was
-       synthesized with these boxes in 4.4 GB (1,262,907 cells, estimate
-       +21 ps, ``make synth-one SYNTH_TOP=yf_top`` with the boxes of
-       ``make synth``), and the engines and the inner decoder were run
-       (``make synth-part-<part>``). The stubs of the top need the port
-       times of the lane and the window. The window was run on
-       ``570f8ab`` (1,922,704 cells with its word decoders, estimate
-       -228 ps). Its shell misses by 347.8 ps at the slow corner only on a
-       wire between two ports that keep their budgets, which is
-       pessimistic. The timing of the lane was stopped by its 40-minute
-       limit on a shared machine, so the top was not timed by OpenSTA
-       (``syn/README.rst`` sections 6 to 8). Until it is, the paths
-       between the units of the top, the braided window outside its lanes,
-       the paths between the lanes and the engines, and those between the
-       inner decoder and the staircase window are timed by no run.
+     - There is no whole-design figure. The design was timed by parts with
+       every part and unit as a box of the port times of its own run, and
+       all of them, the staircase window with its kept modules and the
+       kept modules of the lane included, wrote their port times on
+       ``d2507d6``. The timing of the lane shell (``make synth-time
+       SYNTH_TOP=yf_brd_win_lane SYNTH_KEPT_TIMING=0``, 90 minutes allowed)
+       had written its checks and box pairs but not its port times at the
+       deadline, after 45 minutes at each corner on a machine at a load of
+       25 to 30, so the top was timed with the two lanes on their budgets
+       (``make synth-time SYNTH_TOP=yf_top`` with
+       ``SYNTH_BUDGET_BOXES=yf_brd_win_lane``, ``syn/README.rst`` section
+       6.2), which ``make synth-total`` refuses. In that run every pair of
+       boxes without a lane meets setup at the slow corner, the least by
+       +0.6 ps from the top input ``i_tx_tvalid`` into ``yf_ingress``, and
+       the top inputs with a minimum delay of 0 miss hold at the fast
+       corner by up to 2.1 ps. The best figures reached are -274.1 ps of
+       setup and -9.2 ps of hold, both on lane ports with their budgets.
+       The paths into the next ring position inputs ``i_next`` of the lanes
+       are the closest: from the beat register of ``yf_brd_win`` through
+       the window timing and the rings at 902.6 ps and from the reset input
+       of the top through the rings at 969.7 ps, against a required time
+       near 973.9 ps estimated from the lane shell, so they may meet by as
+       little as 4 ps or miss. The paths between the lanes and the engines,
+       the braided window parts and the ports of the top are timed only
+       against the lane budget.
    * - Window registers
      - The braided window keeps about 290 kbit of pipeline registers per
        lane outside its macros (``doc/braided_window.rst`` section 5.2),
