@@ -101,8 +101,9 @@ components were both decoded into other codewords.
        (``syn/README.rst`` sections 5 to 7), every unit, engine and part
        meets setup at the slow corner and hold at the fast corner from
        register to register, the least being +201.0 ps of setup in
-       ``yf_txfrm`` and +19.4 ps of hold in ``yf_egress`` (``make
-       synth-units``). The stage 3 bypass wire of the lane, which missed
+       ``yf_txfrm`` (``make synth-units``) and +8.6 ps of hold from the
+       enable register of a bank macro to its pin in the lane shell
+       (``make synth-part-yf_brd_win_lane``). The stage 3 bypass wire of the lane, which missed
        by 347.8 ps between two budgeted boxes, meets setup by 1,269.6 ps
        and hold by 41.9 ps with the times of both stages, and the
        completion wire of the staircase window, which missed in the same
@@ -120,31 +121,24 @@ components were both decoded into other codewords.
        and its layout meets setup at WC by 95.0 ps and hold at BC by 15.0
        ps (``make pnr-yf_rxfrm_pilot``), where it missed setup by 41.6 ps.
    * - Whole-design timing
-     - There is no whole-design figure. The design was timed by parts with
-       every part and unit as a box of the port times of its own run, and
-       all of them, the staircase window with its kept modules and the
-       kept modules of the lane included, wrote their port times on
-       ``d2507d6``. The timing of the lane shell (``make synth-time
-       SYNTH_TOP=yf_brd_win_lane SYNTH_KEPT_TIMING=0``, 90 minutes allowed)
-       had written its checks and box pairs but not its port times at the
-       deadline, after 45 minutes at each corner on a machine at a load of
-       25 to 30, so the top was timed with the two lanes on their budgets
-       (``make synth-time SYNTH_TOP=yf_top`` with
-       ``SYNTH_BUDGET_BOXES=yf_brd_win_lane``, ``syn/README.rst`` section
-       6.2), which ``make synth-total`` refuses. In that run every pair of
-       boxes without a lane meets setup at the slow corner, the least by
-       +0.6 ps from the top input ``i_tx_tvalid`` into ``yf_ingress``, and
-       the top inputs with a minimum delay of 0 miss hold at the fast
-       corner by up to 2.1 ps. The best figures reached are -274.1 ps of
-       setup and -9.2 ps of hold, both on lane ports with their budgets.
-       The paths into the next ring position inputs ``i_next`` of the lanes
-       are the closest: from the beat register of ``yf_brd_win`` through
-       the window timing and the rings at 902.6 ps and from the reset input
-       of the top through the rings at 969.7 ps, against a required time
-       near 973.9 ps estimated from the lane shell, so they may meet by as
-       little as 4 ps or miss. The paths between the lanes and the engines,
-       the braided window parts and the ports of the top are timed only
-       against the lane budget.
+     - The whole design, timed by parts with every part and unit as a box of
+       the port times of its own run, meets setup at the slow corner by
+       0.6 ps and misses hold at the fast corner by 2.1 ps (``make
+       synth-top``, ``make synth-time SYNTH_TOP=yf_top`` and ``make
+       synth-total`` on the RTL of ``d2507d6``, ``syn/README.rst`` section
+       6.2). The setup figure is that of the top input ``i_tx_tvalid`` into
+       ``yf_ingress`` against the budget of ``yf_top.sdc``, and every path
+       between two units meets setup by 140.4 ps or more and hold by 28.6
+       ps or more. The hold misses, of up to 2.1 ps, lie on inputs of the
+       top with a minimum delay of 0 (``i_rst_n`` into ``yf_ingress``, and
+       ``i_line_rx_llr``, the APB inputs and the reset into ``yf_rxfrm``,
+       ``yf_regs`` and the decoder shells), and layout is expected to fix
+       them with delay cells. The figures are of ideal clocks and pin loads,
+       without wires or clock trees. The arc of a box from its inputs to an
+       output takes the longest delay of any input in its fan-in, and the
+       lane and window parts were timed while the port-time script took its
+       present form (``syn/README.rst`` section 6.1). ``make synth`` as one
+       target and ``make synth-table`` were not run.
    * - Window registers
      - The braided window keeps about 290 kbit of pipeline registers per
        lane outside its macros (``doc/braided_window.rst`` section 5.2),
