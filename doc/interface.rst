@@ -1173,8 +1173,9 @@ and the pair is formed. Without a formed pair, its line TX is therefore
 invalid, ``o_tx_tready`` is low, its receiver is unlocked and it delivers
 nothing. ``GANG_STATUS.FORMED`` is then 0 and the ``PARTNER`` cause of
 section 11.8 is set. A change of ``GANG.ENABLE`` stops both directions of the
-instance for at least one cycle, after which each direction starts by the
-rules of the new setting.
+instance, after which each direction starts by the rules of the new setting.
+A change to 0 stops them for four cycles, and a change to 1 until the pair
+forms.
 
 11.3 Transmit
 -------------

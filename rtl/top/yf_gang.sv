@@ -302,20 +302,34 @@ module yf_gang
   // ===========================================================================
   // Direction runs
   // ===========================================================================
-  // A change of GANG.ENABLE stops both directions in the cycle in which the
-  // new value shows, so neither runs across a change of o_gang.
-  logic enable_r;
-  logic enable_stop;
+  // A change of GANG.ENABLE stops both directions from the cycle in which the
+  // new value shows, so neither runs across a change of o_gang. A change to 0
+  // stops them for four cycles, because the encoders on their gated clock were
+  // never built for a stop shorter than the two cycles that two APB writes
+  // take. A change to 1 needs no more, because the pair view forms the pair
+  // two cycles later at the earliest, and a longer stop there would start
+  // this instance after its partner.
+  localparam int unsigned ENABLE_STOP_CYCLES = 4;
+
+  logic                                    enable_r;
+  logic                                    enable_stop;
+  logic [$clog2(ENABLE_STOP_CYCLES+1)-1:0] enable_stop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r <= 1'b0;
+      enable_r      <= 1'b0;
+      enable_stop_r <= '0;
     end else begin
       enable_r <= gang_enable;
+      if (enable_r && !gang_enable) begin
+        enable_stop_r <= ($bits(enable_stop_r))'(ENABLE_STOP_CYCLES - 1);
+      end else if (enable_stop_r != '0) begin
+        enable_stop_r <= enable_stop_r - 1'b1;
+      end
     end
   end
 
-  assign enable_stop   = (gang_enable != enable_r);
+  assign enable_stop   = (gang_enable != enable_r) || (enable_stop_r != '0);
 
   assign o_gang        = gang_enable;
   assign o_secondary   = !own_2_r.primary;
@@ -502,10 +516,23 @@ module yf_gang
   assign partner_ones        = partner_row_valid_r ? partner_row_ones_r : '0;
   assign partner_zeros       = partner_row_valid_r ? partner_row_zeros_r : '0;
 
-  assign o_row_valid         = o_gang ? row_valid_2_r : i_row_valid;
-  assign o_row_ones          = o_gang ? row_ones_2_r + partner_ones : i_row_ones;
-  assign o_row_zeros         = o_gang ? row_zeros_2_r + partner_zeros : i_row_zeros;
-  assign o_row_uncorrectable = o_gang ? row_uncorrectable_2_r : i_row_uncorrectable;
+  // The counts follow o_gang only while no row pair is on either path, so a
+  // change of GANG.ENABLE neither drops a row pair nor brings two closer than
+  // the decoder hands them over.
+  logic count_gang_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_gang_r <= 1'b0;
+    end else if (!i_row_valid && !row_valid_1_r && !row_valid_2_r) begin
+      count_gang_r <= o_gang;
+    end
+  end
+
+  assign o_row_valid         = count_gang_r ? row_valid_2_r : i_row_valid;
+  assign o_row_ones          = count_gang_r ? row_ones_2_r + partner_ones : i_row_ones;
+  assign o_row_zeros         = count_gang_r ? row_zeros_2_r + partner_zeros : i_row_zeros;
+  assign o_row_uncorrectable = count_gang_r ? row_uncorrectable_2_r : i_row_uncorrectable;
 
   // ===========================================================================
   // Assertions

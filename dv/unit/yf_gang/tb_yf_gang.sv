@@ -266,6 +266,8 @@ module tb_yf_gang;
   sent_t       sent_history       [HALVES] [HISTORY];
   bit          reset_history      [HALVES] [HISTORY];
   bit          enable_history     [HALVES];
+  int unsigned stop_hold          [HALVES];
+  bit          count_select       [HALVES];
   bit          alone_history      [HALVES];
   bit          primary_history    [HALVES] [HISTORY];
   bit          model_partner_cause[HALVES];
@@ -352,7 +354,7 @@ module tb_yf_gang;
       if (!rst_n[h]) continue;
 
       // runs and path select (interface 11.2)
-      stop = model_enable[h] != enable_history[h];
+      stop = model_enable[h] != enable_history[h] || stop_hold[h] != 0;
       exp_tx = !stop && (model_enable[h] ? pair_tx[h] : tx_run_in[h]);
       exp_rx_line = !stop && rx_run_in[h] && (!model_enable[h] || formed[h]);
       exp_rx = !stop && (model_enable[h] ? pair_rx[h] : rx_run_in[h]);
@@ -384,13 +386,17 @@ module tb_yf_gang;
             dec_beat[h] == line_beat[h] && dec_first[h] == line_first[h] &&
                   dec_flush[h] == line_flush[h] && dec_llr[h] == line_llr[h],
             $sformatf("half %0d: decoder input differs from the framer", h));
+      end else begin
+        check(!dec_beat[h], $sformatf("half %0d: decoder beat without a pair lock", h));
+      end
+
+      // The counts change path only where no row pair is on either path.
+      if (!count_select[h]) begin
         check(
             row_valid[h] == row_valid_in[h] && (!row_valid_in[h] || (
               row_ones[h] == row_ones_in[h] && row_zeros[h] == row_zeros_in[h] &&
               row_uncorrectable[h] == row_uncorrectable_in[h])),
             $sformatf("half %0d: row counts differ from the decoder", h));
-      end else begin
-        check(!dec_beat[h], $sformatf("half %0d: decoder beat without a pair lock", h));
       end
 
       // transmit exchange and counts by line, two cycles late (11.3, 11.7)
@@ -405,7 +411,7 @@ module tb_yf_gang;
               own_sent.line, partner_sent.line, own_sent.odd, own_sent.first), $sformatf(
               "half %0d: exchanged beat, odd %0b first %0b", h, own_sent.odd, own_sent.first));
       end
-      if (model_enable[h]) begin
+      if (count_select[h]) begin
         logic [ROW_COUNT_W-1:0] ones;
         logic [ROW_COUNT_W-1:0] zeros;
         ones = own_sent.row_even_ones + (partner_sent.row_valid ? partner_sent.row_odd_ones : 0);
@@ -478,6 +484,14 @@ module tb_yf_gang;
       sent_history[h][0] = sent_now[h];
       reset_history[h][0] = rst_n[h];
       primary_history[h][0] = model_primary[h];
+      if (!row_valid_in[h] && !sent_history[h][1].row_valid && !sent_history[h][2].row_valid) begin
+        count_select[h] = model_enable[h];
+      end
+      if (enable_history[h] && !model_enable[h]) begin
+        stop_hold[h] = 3;
+      end else if (stop_hold[h] != 0) begin
+        stop_hold[h]--;
+      end
       enable_history[h] = model_enable[h];
       alone_history[h] = rst_n[h] && alone[h];
 
@@ -486,6 +500,8 @@ module tb_yf_gang;
         model_primary[h] = 1'b0;
         model_partner_cause[h] = 1'b0;
         enable_history[h] = 1'b0;
+        stop_hold[h] = 0;
+        count_select[h] = 1'b0;
       end else begin
         if (access[h] && pwrite[h] && paddr[h] == REG_GANG_INT_STATUS && pwdata[h][0]) begin
           model_partner_cause[h] = 1'b0;
