@@ -309,6 +309,65 @@ components were both decoded into other codewords.
        row valid bits) leave registers that synthesis shares with equal
        registers of the unit's own pipeline, so these ports are loaded by
        internal logic as well.
+   * - Gang tests of the regression list
+     - ``gang_reset_soft`` fails in the model on ``CNT_RX_FRAMES`` of the
+       primary (5 read, 4 expected), because the model stops the framer of
+       the primary at the receive stop of the secondary, where interface
+       section 11.2 keeps it searching while its own ``rx`` field is set
+       and the pair is formed. ``gang_reset_primary`` stops in the
+       testbench with ``o_apb_pready`` low after the reset of the primary
+       alone has ended, which the testbench forces on the port of the
+       primary and which was not traced further. Both are in
+       ``dv/tests/gang.regress.list`` and outside CI, and CI checks the
+       same properties in ``gang_reset_secondary`` and ``gang_events``.
+   * - Gang lead flush
+     - The lead of the pair is computed three cycles after the pair view
+       that it describes, so a lead beyond 32 beats flushes the locked pair
+       three cycles late, and the beats read in those cycles still reach
+       the decoders before the flush. When the lead goes beyond the limit
+       and comes back within those cycles while the later line starts a
+       frame, the pair locks one frame later than interface section 11.4
+       gives. The proof of ``formal/gang_rx`` bounds the flush to three
+       cycles of the pair view.
+   * - Gang coverage and cover points
+     - The line and branch coverage of ``yf_gang`` and of the gang paths
+       of ``yf_top`` has not been measured, because ``tb_gang`` with two
+       instances has not been built in Verilator, and ``make coverage``
+       runs ``tb_top``, where no pair forms. The coverage figure of
+       ``yf_top`` therefore counts ``yf_gang`` in its release behaviour
+       only. The cover points of the pair (each flush cause, the pair
+       formed and lost, the lead at its limit and flush events of both
+       instances in one cycle) are not written.
+   * - Gang lint
+     - Verilator cannot hold the two instances of ``yf_gang_pair`` in the
+       memory of a lint run (stopped at 9.7 GB), so the Verilator run of
+       ``make lint`` reads the pair top against the port list of
+       ``yf_top`` in ``rtl/lint/yf_top_ports.sv``, and slang reads the
+       pair whole. A port list that drifted from ``yf_top`` would show in
+       the slang run only.
+   * - Gang timing
+     - The whole-design timing of section 6.2 of ``syn/README.rst`` is of
+       ``d2507d6``, before the gang. ``yf_gang`` alone meets setup at the
+       slow corner by 225.2 ps and misses hold at the fast corner by 50.0
+       ps on its line input into the write data of its deskew macros
+       (``make synth-one SYNTH_TOP=yf_gang``), and ``yf_top`` with it was
+       synthesized (1,371,773 cells, estimate +1 ps) but not timed. The
+       link ports take the stream budget of ``yf_top.sdc``.
+   * - Gang swapped lines
+     - Swapped lines show as both receivers unlocked with the pair
+       formed, as interface section 11.4 gives. No status bit tells a
+       swap from a line without a FAW of either role.
+   * - Gang model and testbench
+     - The model of the pair does not follow the cycles of the pair view,
+       the buffer and the exchange. It places pair events at the line beat
+       that decides them and lets pair beats within 14 cycles of a flush
+       leave or not. At a stop of the pair receive direction it checks
+       ``CNT_FIFO_DROPS`` between bounds, because the testbench logs the
+       host transfers and not the beats that the FIFO held. The testbench
+       compares the two instances except in the three cycles after a
+       write of ``GANG`` and while an instance runs without
+       ``GANG.ENABLE``. The events of the pair test lists are placed for
+       the lock times of seed 1.
    * - Minimum port delays of layout
      - The minimum port delays assume that the register beyond a port sits
        on a tree with the latency and skew of the unit's own tree. In the

@@ -1,4 +1,6 @@
 -F ../../rtl/yf_gang_pair.f
+yf_gang_check.sv
+yf_gang_check_bind.sv
 yf_tb_pkg.sv
 yf_apb_master.sv
 yf_axis_source.sv

@@ -516,16 +516,24 @@ module yf_gang
   assign partner_ones        = partner_row_valid_r ? partner_row_ones_r : '0;
   assign partner_zeros       = partner_row_valid_r ? partner_row_zeros_r : '0;
 
-  // The counts follow o_gang only while no row pair is on either path, so a
+  // The counts follow o_gang only after five cycles without a row pair, so a
   // change of GANG.ENABLE neither drops a row pair nor brings two closer than
-  // the decoder hands them over.
-  logic count_gang_r;
+  // the four cycles of the decoder. Going to the direct path takes back the
+  // two cycles of the delay.
+  localparam int unsigned COUNT_QUIET = 4;
+
+  logic [COUNT_QUIET-1:0] row_recent_r;
+  logic                   count_gang_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      row_recent_r <= '0;
       count_gang_r <= 1'b0;
-    end else if (!i_row_valid && !row_valid_1_r && !row_valid_2_r) begin
-      count_gang_r <= o_gang;
+    end else begin
+      row_recent_r <= {row_recent_r[COUNT_QUIET-2:0], i_row_valid};
+      if (!i_row_valid && row_recent_r == '0) begin
+        count_gang_r <= o_gang;
+      end
     end
   end
 

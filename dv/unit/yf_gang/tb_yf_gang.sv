@@ -8,7 +8,7 @@ module tb_yf_gang;
   localparam int unsigned HALVES = 2;
   localparam int unsigned A = 0;
   localparam int unsigned B = 1;
-  localparam int unsigned HISTORY = 3;
+  localparam int unsigned HISTORY = 5;
   localparam int unsigned LINE_QUARTER_W = BEAT_W / PILOTS_PER_BEAT;
 
   // The stand-in framer starts a few cycles after its run and has short
@@ -484,7 +484,8 @@ module tb_yf_gang;
       sent_history[h][0] = sent_now[h];
       reset_history[h][0] = rst_n[h];
       primary_history[h][0] = model_primary[h];
-      if (!row_valid_in[h] && !sent_history[h][1].row_valid && !sent_history[h][2].row_valid) begin
+      if (!row_valid_in[h] && !sent_history[h][1].row_valid && !sent_history[h][2].row_valid &&
+          !sent_history[h][3].row_valid && !sent_history[h][4].row_valid) begin
         count_select[h] = model_enable[h];
       end
       if (enable_history[h] && !model_enable[h]) begin
