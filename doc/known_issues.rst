@@ -310,7 +310,15 @@ components were both decoded into other codewords.
        registers of the unit's own pipeline, so these ports are loaded by
        internal logic as well.
    * - Gang tests of the regression list
-     - ``gang_reset_soft`` fails in the model on ``CNT_RX_FRAMES`` of the
+     - ``gang_change_enable`` clears ``GANG.ENABLE`` of the secondary and
+       then of the primary in traffic. The assertions of the encoder and of
+       the row counts that it first tripped now hold, after the stop of a
+       cleared ``GANG.ENABLE`` was made four cycles long and the counts
+       were made to change path only after five cycles without a row pair.
+       Its check still expects two host beats of each half whose last rows
+       left the decoders about 27 cycles before the stop, which the design
+       discards with the stop as a stop does (interface section 9.4). The
+       model or the design was not traced further. ``gang_reset_soft`` fails in the model on ``CNT_RX_FRAMES`` of the
        primary (5 read, 4 expected), because the model stops the framer of
        the primary at the receive stop of the secondary, where interface
        section 11.2 keeps it searching while its own ``rx`` field is set
