@@ -48,7 +48,7 @@ Port                        Dir    Width      Function
 ``o_apb_prdata``            out    32         APB4 read data (combinational)
 ``o_apb_pready``            out    1          APB4 ready
 ``o_apb_pslverr``           out    1          APB4 error (combinational)
-``o_irq``                   out    1          interrupt, active high, level
+``o_irq``                   out    1          interrupt, active high, level (OR of two registers)
 ``i_tx_tvalid``             in     1          host TX stream valid
 ``o_tx_tready``             out    1          host TX stream ready
 ``i_tx_tdata``              in     1024       host TX stream data
@@ -539,8 +539,9 @@ Bits   Field           Function
 ``INT_STATUS`` and ``INT_ENABLE`` share the cause bits given in the following
 table. A cause is set by its event and stays set until software writes 1 to
 it. An event in the same cycle as a write of 1 to its bit leaves the bit set.
-``o_irq`` is a register that is high in exactly the cycles in which
-``INT_STATUS`` and ``INT_ENABLE`` have a common bit set.
+``o_irq`` is high in exactly the cycles in which ``INT_STATUS`` and
+``INT_ENABLE`` have a common bit set, from a register, and section 11.8 adds
+the gang causes to it.
 
 =====  ==================  ========================================================
 Bit    Cause               Event
