@@ -396,8 +396,15 @@ components were both decoded into other codewords.
        small window parts have trees shallower than that credit, by up to
        20.1 ps, which their hold slack covers.
    * - Mutants
-     - 81 live rows, 38 in control logic, of which 67 are killed, 13 proved
-       equivalent and 1 waived. The 2-core run of ``make check`` on
+     - 85 live rows, of which ``make check`` on ``7804528`` killed 70,
+       proved 14 equivalent and waived 1. The rows ``m096`` to ``m099``
+       were drawn over the gang shell and committed before their first run:
+       ``m096``, ``m098`` and ``m099`` are killed by the unit tests of the
+       gang, and ``m097`` adds a generate pass past the last unit of a lane
+       and is proved equivalent, for which the proof read now drops an
+       out-of-range part select as it drops an out-of-range index. Before
+       the gang there were 81 live rows, 38 in control logic, of which 67
+       were killed, 13 proved equivalent and 1 waived. The 2-core run of ``make check`` on
        ``e6e55d9`` killed 60 of the first 73 rows, proved 11 and waived 2
        (``make mutants``, 1,514 s, 2,095 s of CPU time). The rows ``m088``
        to ``m095`` came later and were run alone with ``make mutants``,
@@ -425,16 +432,19 @@ components were both decoded into other codewords.
        and is killed by the assertion that these columns are written as
        zeros.
    * - CI run time
-     - ``make check`` through ``.ci/run`` on a clean clone of ``e6e55d9``
-       with an empty ``HOME`` passed in 4,874 s on two cores (``taskset -c
-       0,1``), within the 100 minutes allowed, with 9,687 s of CPU time.
-       Its longest chain is lint, the schedule check, the elaboration
-       check, the proofs and the coverage build with its runs, one after
-       another in one lane (``dv/tests/README.rst`` section 7). On 8 cores
-       release 1.0 (``47d9e27``) passed in 1,349 s with 9,346 s of CPU
-       time, within the 30 minutes aimed at. The 2-core time was not
-       measured again on release 1.0, whose CPU time is the lower of the
-       two.
+     - ``make check`` through ``.ci/run`` on a clean clone of ``7804528``
+       with an empty ``HOME`` passed in 1,433 s on 8 cores with 10,232 s
+       of CPU time, within the 30 minutes aimed at, on an otherwise idle
+       machine. It was not run on two cores at this commit, so the limit
+       of 100 minutes on two cores is not shown for it. The last 2-core
+       run, of ``e6e55d9``, passed in 4,874 s with 9,687 s of CPU time,
+       and took 1.006 times half its CPU time, which for ``7804528`` would
+       give about 5,150 s, an estimate and not a measurement. The gang adds
+       the pair tests (about 1,290 s of CPU time), the proof of
+       ``formal/gang_rx`` and the larger ``yf_top`` of every build. On two
+       cores the longest chain is lint, the schedule check, the
+       elaboration check, the proofs and the coverage build with its runs,
+       one after another in one lane (``dv/tests/README.rst`` section 7).
    * - Idle mode clock gates
      - A gate of the idle mode closes 64 cycles after its mode, reset and
        the stop of its direction have all ended. The 64 cycles are a margin
