@@ -13,10 +13,15 @@ create_clock -name core_clk -period $clock_period [get_ports i_clk]
 # =============================================================================
 # Port budgets
 # =============================================================================
-# Stream ports leave 40 percent of the period to the logic outside the unit,
-# and the APB ports of yf_regs 25 percent.
-set stream_delay [expr {0.40 * $clock_period}]
-set apb_delay    [expr {0.25 * $clock_period}]
+# The maximum delays are those of yf_unit.sdc. An output leaves 60 percent of
+# the period to the unit that it feeds and an input 40 percent to the unit
+# that drives it, so the two sides of a port add to one period. The APB
+# ports of yf_regs keep 25 percent. A path from port to port is given 20
+# percent of the period, because the split leaves it none.
+set output_delay  [expr {0.60 * $clock_period}]
+set input_delay   [expr {0.40 * $clock_period}]
+set apb_delay     [expr {0.25 * $clock_period}]
+set through_delay [expr {$input_delay + $output_delay + 0.20 * $clock_period}]
 
 # In the block the register on the far side of a port hangs on the same
 # clock tree as the unit's own registers. The minimum delays therefore take
@@ -65,13 +70,26 @@ set unit_outputs [all_outputs]
 set apb_inputs   [get_ports -quiet {i_apb_*}]
 set apb_outputs  [get_ports -quiet {o_apb_*}]
 
+set stream_inputs {}
+foreach port $unit_inputs {
+  if {![string match {i_apb_*} [get_name $port]]} {
+    lappend stream_inputs $port
+  }
+}
+set stream_outputs {}
+foreach port $unit_outputs {
+  if {![string match {o_apb_*} [get_name $port]]} {
+    lappend stream_outputs $port
+  }
+}
+
 # =============================================================================
 # Input and output delays
 # =============================================================================
 # The APB delays replace the stream delays on their ports.
-set_input_delay  -clock core_clk -max $stream_delay $unit_inputs
+set_input_delay  -clock core_clk -max $input_delay  $unit_inputs
 set_input_delay  -clock core_clk -min $input_hold   $unit_inputs
-set_output_delay -clock core_clk -max $stream_delay $unit_outputs
+set_output_delay -clock core_clk -max $output_delay $unit_outputs
 set_output_delay -clock core_clk -min $output_hold  $unit_outputs
 
 if {[llength $apb_inputs] > 0} {
@@ -81,11 +99,15 @@ if {[llength $apb_inputs] > 0} {
   set_output_delay -clock core_clk -min $output_hold $apb_outputs
 }
 
+set_max_delay $through_delay -from $stream_inputs -to $stream_outputs
+
 # =============================================================================
 # Reset
 # =============================================================================
 # The synchronous reset reaches every register through one unbuffered net of
-# the netlist. Its paths are false until placement has buffered that net, so
-# that they do not steer placement, and reset_timing.tcl lifts the exception
-# at the clock tree stage, after which they are repaired and signed off.
-set_false_path -from [get_ports -quiet i_rst_n]
+# the netlist. Its paths into registers are false until placement has
+# buffered that net, so that they do not steer placement, and
+# reset_timing.tcl lifts the exception at the clock tree stage, after which
+# they are repaired and signed off. The exception names the registers alone,
+# so that lifting it leaves the limit of the paths from port to port.
+set_false_path -from [get_ports -quiet i_rst_n] -to [all_registers -data_pins]
