@@ -8,8 +8,9 @@ import re
 import sys
 from pathlib import Path
 
-COLUMNS = ("unit", "cells", "core_um2", "util", "macros", "wns_wc_ps", "hold_bc_ps",
-           "drc", "unrouted", "flow_s")
+COLUMNS = ("unit", "cells", "core_um2", "util", "macros", "setup_wc_ps", "setup_bc_ps",
+           "hold_wc_ps", "hold_bc_ps", "drc", "unrouted", "flow_s")
+CORNERS = ("WC", "BC")
 
 
 def fail(message):
@@ -67,8 +68,8 @@ def main():
     # Sign-off slacks and unrouted nets
     path = reports / "6_signoff.rpt"
     text = read(path)
-    setup = figure(text, path, "setup_ws_WC")
-    hold = figure(text, path, "hold_ws_BC")
+    setup = {corner: figure(text, path, f"setup_ws_{corner}") for corner in CORNERS}
+    hold = {corner: figure(text, path, f"hold_ws_{corner}") for corner in CORNERS}
     unrouted = int(figure(text, path, "unrouted_nets"))
 
     # The reset exception must be gone from the constraints of sign-off.
@@ -88,16 +89,19 @@ def main():
         hours, minutes, rest = match.groups()
         seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
 
-    row = (args.top, cells, f"{core:.1f}", f"{util:.3f}", macros, f"{setup:.1f}", f"{hold:.1f}",
+    row = (args.top, cells, f"{core:.1f}", f"{util:.3f}", macros,
+           *(f"{setup[corner]:.1f}" for corner in CORNERS),
+           *(f"{hold[corner]:.1f}" for corner in CORNERS),
            drc, unrouted, f"{seconds:.0f}")
-    print(f"{COLUMNS[0]:<16}" + " ".join(f"{name:>10}" for name in COLUMNS[1:]))
-    print(f"{row[0]:<16}" + " ".join(f"{str(value):>10}" for value in row[1:]))
+    print(f"{COLUMNS[0]:<16}" + " ".join(f"{name:>11}" for name in COLUMNS[1:]))
+    print(f"{row[0]:<16}" + " ".join(f"{str(value):>11}" for value in row[1:]))
 
     misses = []
-    if setup < 0:
-        misses.append(f"setup slack {setup} ps at WC")
-    if hold < 0:
-        misses.append(f"hold slack {hold} ps at BC")
+    for corner in CORNERS:
+        if setup[corner] < 0:
+            misses.append(f"setup slack {setup[corner]} ps at {corner}")
+        if hold[corner] < 0:
+            misses.append(f"hold slack {hold[corner]} ps at {corner}")
     if drc > 0:
         misses.append(f"{drc} router violations")
     if unrouted > 0:

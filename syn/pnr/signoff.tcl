@@ -24,14 +24,20 @@ foreach net [[ord::get_db_block] getNets] {
 # =============================================================================
 # Worst paths
 # =============================================================================
+# Setup and hold are both judged at both corners.
 set channel [open $report w]
 puts $channel "unrouted_nets [format %d $unrouted]"
-puts $channel "setup_ws_WC [sta::format_time [sta::worst_slack_scene [sta::find_scene WC] max] 1]"
-puts $channel "hold_ws_BC [sta::format_time [sta::worst_slack_scene [sta::find_scene BC] min] 1]"
+foreach corner {WC BC} {
+  set scene [sta::find_scene $corner]
+  puts $channel "setup_ws_$corner [sta::format_time [sta::worst_slack_scene $scene max] 1]"
+  puts $channel "hold_ws_$corner [sta::format_time [sta::worst_slack_scene $scene min] 1]"
+}
 close $channel
 
-report_checks -path_delay max -corner WC -group_path_count 3 -digits 1 >> $report
-report_checks -path_delay min -corner BC -group_path_count 3 -digits 1 >> $report
+foreach corner {WC BC} {
+  report_checks -path_delay max -corner $corner -group_path_count 3 -digits 1 >> $report
+  report_checks -path_delay min -corner $corner -group_path_count 3 -digits 1 >> $report
+}
 
 # =============================================================================
 # Clock tree
