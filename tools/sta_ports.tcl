@@ -34,6 +34,10 @@ foreach port [all_inputs -no_clocks] {
 }
 set outputs [all_outputs]
 
+# The limit of the unit constraints on paths from port to port would shift
+# the times of those paths, so it is lifted.
+unset_path_exceptions -from $inputs -to $outputs
+
 # A slack that OpenSTA cannot give reads INF.
 proc slack {port bound} {
   set value [get_property $port slack_$bound]
