@@ -35,8 +35,10 @@ foreach port [all_inputs -no_clocks] {
 set outputs [all_outputs]
 
 # The limit of the unit constraints on paths from port to port would shift
-# the times of those paths, so it is lifted.
-unset_path_exceptions -from $inputs -to $outputs
+# the times of those paths. It is overridden by a limit of one period, which
+# times them as the clock does under the output delays set here, because
+# unset_path_exceptions takes memory in proportion to inputs times outputs.
+set_max_delay $clock_period -from $inputs -to $outputs
 
 # A slack that OpenSTA cannot give reads INF.
 proc slack {port bound} {
