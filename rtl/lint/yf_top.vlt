@@ -6,10 +6,6 @@
 // Package constants are shared by every build, and no build uses all of them.
 lint_off -rule UNUSEDPARAM -file "*/pkg/yf_pkg.sv"
 
-// The staircase codeword outputs of the framer wait for the staircase window,
-// which is not built yet.
-lint_off -rule PINCONNECTEMPTY -file "*/top/yf_top.sv" -match "*o_words_*"
-
 // Each stage of the staircase issue pipeline reads only some fields of the
 // issue record.
 lint_off -rule UNUSEDSIGNAL -file "*/dec/yf_stc_win_*.sv" -match "*issue*"
