@@ -47,8 +47,8 @@ export MACRO_PLACE_HALO = 2 2
 # =============================================================================
 # Corners
 # =============================================================================
-# Setup is signed off at the slow corner and hold at the fast one. The macros
-# have one Liberty file for both.
+# Setup and hold are signed off at both corners. The macros have one Liberty
+# file for both.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
