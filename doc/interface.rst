@@ -612,15 +612,17 @@ The first four counters measure the code, and what they count depends on the
 mode, as given in the following table. A bit is corrected when its final
 decision differs from the sign of its channel LLR (a zero LLR counts as a 0
 decision of the channel), so the sum of the first two counters over the
-decoded bits is the pre-FEC bit error count.
+decoded bits is the pre-FEC bit error count of the FEC data other than the
+staircase pad.
 
 =======================  ====================================  ======================================
 Counter                  Braided                               Staircase
 =======================  ====================================  ======================================
 ``CNT_CORRECTED_ONES``   the 4096 coded bits of both lanes of  the 128 bits of every inner codeword,
-                         a block row pair when it leaves the   staircase bits and pad included, when
-                         decoder                               their block leaves the staircase
-                                                               window
+                         a block row pair when it leaves the   when their block leaves the staircase
+                         decoder                               window, where the 2,584 pad bits of a
+                                                               frame take the LLR +15 and so never
+                                                               count
 ``CNT_CORRECTED_ZEROS``  as above, for bits decided 0          as above, for bits decided 0
 ``CNT_UNCORRECTABLE``    back components of the row pair       row components of a leaving block
                          that fail the final check             whose final syndrome or one of the
@@ -639,11 +641,11 @@ first count after a clear.
 In staircase mode the counts of a block arrive in 32 parts, one for each
 tile row of 16 block rows as the staircase window reads it out. The
 staircase bits and the row components of the tile row count with it. The
-parity and pad bits of inner codeword ``w`` count with the last tile row of
-the block that holds staircase bit ``min(119w, 2088959)`` of the frame, so
-codewords of pad alone count with block 7. Every block of a lock counts,
-block 0 included. A flush drops the counts of the tile rows not yet read
-out.
+parity bits of inner codeword ``w`` count with the last tile row of the
+block that holds staircase bit ``min(119w, 2088959)`` of the frame, so the
+parity of a codeword of pad alone counts with block 7. Every block of a
+lock counts, block 0 included. A flush drops the counts of the tile rows not
+yet read out.
 
 Software reads the counters through a snapshot. Writing 1 to
 ``CNT_CTRL.SNAPSHOT`` (bit 0) copies every counter into its snapshot
@@ -703,9 +705,10 @@ An inversion that falls on one of these bits is skipped, and the position
 still counts. FAW errors would test the alignment hysteresis and pilot errors
 the LOS check rather than the code, and the braided pad is not decoded, so
 errors in it would never be counted. The staircase pad lies inside the inner
-codewords (section 5.4), so it is FEC data and can be inverted. The FEC
-data of each mode is given in section 3.2, and ``STATUS.TX_MODE`` gives the
-mode.
+codewords (section 5.4), so it is FEC data and can be inverted, but the
+receiver replaces it with known zeros, and these inversions are neither
+decoded nor counted. The FEC data of each mode is given in section 3.2, and
+``STATUS.TX_MODE`` gives the mode.
 
 Each lane inverts one bit per mean gap ``M = B + (2^W - 1)/2``, so the bit
 error rate on the FEC data is ``1/M``. ``M`` is set in steps of one bit,
