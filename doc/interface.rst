@@ -801,8 +801,9 @@ A frame start is a stream position ``q`` at which the 128 LLRs of data bits
 0 to 127 of a beat (section 3.1, counted from ``q``) match the FAW. An LLR
 mismatches its FAW bit when it is zero or when its sign differs from the bit
 (a negative LLR stands for 1). The candidate matches when at most
-``ALIGN.FAW_TOLERANCE`` LLRs mismatch. Every position of every beat taken is
-tried.
+``ALIGN.FAW_TOLERANCE`` LLRs mismatch. A position ``q`` is found with the
+beat that holds the last LLR of its FAW, stream position ``q + 135``. Every
+position of every beat taken is tried.
 
 While unlocked, the first match (the lowest stream position when several
 are found together) becomes a candidate, and the candidate is checked again one frame
