@@ -606,7 +606,8 @@ n     Counter                  Count
 
 A frame start is counted in ``CNT_RX_FRAMES`` when it completes a lock, and
 when it is checked while locked and does not end the lock, whether its FAW
-matched or missed.
+matched or missed. A check of the locked position and a replacement lock
+decided in the same beat count as one frame start.
 
 The first four counters measure the code, and what they count depends on the
 mode, as given in the following table. A bit is corrected when its final
@@ -1048,6 +1049,8 @@ Cause event and W1C write in one cycle     cause stays set
 Counter event and snapshot in one cycle    event counted after the snapshot
 Counter event and snapshot with clear      event is the first count after the clear
 Counter near its maximum and an event      counter stops at its maximum
+Check of the locked position and a         one count in ``CNT_RX_FRAMES``
+replacement lock in one beat
 Soft reset write and host transfer         transfer in the same cycle is accepted and
                                            then discarded by the stop
 Alarm change and W1C of its cause          cause stays set
