@@ -417,7 +417,9 @@ scrambled and encoded like any host beat and takes the next position in the
 host beat grid. An underrun is counted in ``CNT_TX_UNDERRUNS`` and raises
 the ``TX_UNDERRUN`` interrupt cause only if at least one host beat has been
 accepted since the transmit direction last started. Beats that are filled
-before the first host beat are not counted.
+before the first host beat are not counted. An underrun is counted when its
+zero beat is formed, so a stop can discard up to 8 counted zero beats in
+braided mode and 10 in staircase mode before their last bit reaches the line.
 
 Host beats are never reordered, duplicated or dropped. The transmit
 direction therefore puts host beat ``j`` (counting accepted beats and zero
@@ -1205,8 +1207,10 @@ row and the front columns of every component each put 64 bits on each line.
 Beat 0 exchanges groups 27 and 29, and later beats 15 or 16 groups in turn.
 The kept groups are delayed to meet the exchanged ones, so the line beats of
 frame beat ``k`` leave both instances in the same cycle, two cycles later
-than a single instance would send them. The error injector and the
-loopback act on each line after the exchange.
+than a single instance would send them. A stop of the pair can therefore
+discard up to 9 counted zero beats of each instance before their last bit
+reaches the line (section 6.1). The error injector and the loopback act on
+each line after the exchange.
 
 In the pair the pad of every braided frame carries a frame counter. The
 counter is 0 in the first frame after a start and counts frames modulo
