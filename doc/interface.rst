@@ -29,9 +29,10 @@ current release does not implement.
 -------------
 
 The ports of ``yf_top`` are given in the following table. Every output is
-driven from a register unless the table says otherwise. ``o_apb_pready`` and
-``o_tx_tready`` are registers gated with ``i_rst_n``, so they are low in every
-cycle in which the reset is applied.
+driven from a register unless the table says otherwise. ``o_apb_pready`` is a
+register gated with ``i_rst_n``, and ``o_tx_tready`` a register gated with
+``i_rst_n`` and with the run state of the transmit direction, so both are low
+in every cycle in which the reset is applied.
 
 ==========================  =====  =========  ===========================================
 Port                        Dir    Width      Function
@@ -74,10 +75,10 @@ is information bit ``1024*b + j`` of that frame. Neither stream has
 ``TLAST``, ``TKEEP`` or ``TID``, because the payload is a continuous bit
 stream.
 
-``o_tx_tready`` is low while ``i_rst_n`` is low and while the transmit
-direction is not running (section 6.2). While it runs, ``o_tx_tready`` is
-high whenever the transmit buffer has room for one host beat. The buffer
-holds at least four host beats.
+``o_tx_tready`` is low while ``i_rst_n`` is low and in every cycle in which
+the transmit direction is stopped (sections 6.2 and 8). While it runs,
+``o_tx_tready`` is high whenever the transmit buffer has room for one host
+beat. The buffer holds at least four host beats.
 
 ``o_rx_tuser`` is high with a host beat that may contain wrong bits
 (section 9).
@@ -769,11 +770,11 @@ completes normally, and the transmit direction is stopped, because
 ``CTRL.TX_SOFT_RESET`` holds the transmit direction in reset. The
 configuration, the counters and the interrupt causes are kept, and APB keeps
 working. The transmit direction stops in the cycle after the access phase of
-the write. ``o_tx_tready`` and ``o_line_tx_valid`` are low from the second
-cycle after the access phase, and a host beat transferred before then is
-discarded. Clearing the bit starts the transmit direction as in section 6.2,
-and ``o_tx_tready`` can rise from the second cycle after the access phase.
-``CTRL.TX_ENABLE`` set to 0 has the same effect on the transmit direction.
+the write, and ``o_tx_tready`` is low from that cycle. ``o_line_tx_valid`` is
+low from the second cycle after the access phase. Clearing the bit starts the
+transmit direction as in section 6.2, and ``o_tx_tready`` can rise from the
+second cycle after the access phase. ``CTRL.TX_ENABLE`` set to 0 has the same
+effect on the transmit direction.
 
 ``CTRL.RX_SOFT_RESET`` holds the receive direction in reset in the same way.
 
@@ -1053,8 +1054,9 @@ Counter event and snapshot with clear      event is the first count after the cl
 Counter near its maximum and an event      counter stops at its maximum
 Check of the locked position and a         one count in ``CNT_RX_FRAMES``
 replacement lock in one beat
-Soft reset write and host transfer         transfer in the same cycle is accepted and
-                                           then discarded by the stop
+Soft reset write and host transfer         a transfer in the access phase of the
+                                           write is accepted and then discarded by
+                                           the stop (section 8)
 Alarm change and W1C of its cause          cause stays set
 ``ALARM_INTERVAL`` write at the end of an  the interval ends without a decision and
 interval                                   the next one starts
