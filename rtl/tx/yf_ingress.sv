@@ -164,7 +164,7 @@ module yf_ingress
   logic                zero_key;
   beat_t               key_r            [2];
 
-  assign push      = i_tx_tvalid && tready_r;
+  assign push      = i_tx_tvalid && tready_r && i_run;
   assign push_beat = i_tx_tdata ^ (zero_key ? key_r[1] : key_r[0]);
 
   yf_fifo #(
@@ -193,8 +193,8 @@ module yf_ingress
     end
   end
 
-  // Gated with the reset so that no beat is taken in the first reset cycle
-  assign o_tx_tready = tready_r & i_rst_n;
+  // tready_r falls a cycle after a reset or a stop, so both gate it here
+  assign o_tx_tready = tready_r & i_run & i_rst_n;
 
   // ===========================================================================
   // Scrambler keys
@@ -568,6 +568,10 @@ module yf_ingress
   a_ready_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_tx_tready)
   else $error("yf_ingress: tready while not running");
+
+  a_no_transfer_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |-> !push && !o_tx_tready)
+  else $error("yf_ingress: tready or host transfer in a stopped cycle");
 
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !buffer_full)
