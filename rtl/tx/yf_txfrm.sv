@@ -380,14 +380,12 @@ module yf_txfrm
     if (!i_rst_n) begin
       o_line_tx_valid <= 1'b0;
       o_line_tx_pilot <= '0;
+      o_line_tx_data  <= '0;
     end else begin
       o_line_tx_valid <= send_valid;
       o_line_tx_pilot <= send_valid ? PILOT_MASK : '0;
+      o_line_tx_data  <= send_valid ? line_sent : '0;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_line_tx_data <= send_valid ? line_sent : '0;
   end
 
   // ===========================================================================
@@ -508,6 +506,14 @@ module yf_txfrm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_line_tx_pilot == (o_line_tx_valid ? PILOT_MASK : '0))
   else $error("yf_txfrm: pilot mask disagrees with line valid");
+
+  a_data_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_line_tx_valid |-> o_line_tx_data == '0)
+  else $error("yf_txfrm: line data while line valid is low");
+
+  a_data_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> o_line_tx_data == '0)
+  else $error("yf_txfrm: line data after a reset cycle");
 `endif
 
 endmodule
