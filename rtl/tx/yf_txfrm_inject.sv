@@ -182,7 +182,8 @@ module yf_txfrm_inject
   for (genvar l = 0; l < INJECT_LANES; l++) begin : g_lane_check
     a_one_hit_per_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !restart && i_beat && g_lane[l].hit |-> g_lane[l].distance_nxt >= LANE_STEP)
+        !restart && i_beat && g_lane[l].hit |-> (DISTANCE_W + 1)'(g_lane[l].distance_r) +
+        (DISTANCE_W + 1)'(g_lane[l].gap) >= (DISTANCE_W + 1)'(LANE_STEP))
     else $error("yf_txfrm_inject: lane %0d has two inversions in one beat", l);
 
     a_distance_range :
