@@ -29,9 +29,10 @@ current release does not implement.
 -------------
 
 The ports of ``yf_top`` are given in the following table. Every output is
-driven from a register unless the table says otherwise. ``o_apb_pready`` and
-``o_tx_tready`` are registers gated with ``i_rst_n``, so they are low in every
-cycle in which the reset is applied.
+driven from a register unless the table says otherwise. ``o_apb_pready`` is a
+register gated with ``i_rst_n``, and ``o_tx_tready`` a register gated with
+``i_rst_n`` and with the run state of the transmit direction, so both are low
+in every cycle in which the reset is applied.
 
 ==========================  =====  =========  ===========================================
 Port                        Dir    Width      Function
@@ -74,10 +75,10 @@ is information bit ``1024*b + j`` of that frame. Neither stream has
 ``TLAST``, ``TKEEP`` or ``TID``, because the payload is a continuous bit
 stream.
 
-``o_tx_tready`` is low while ``i_rst_n`` is low and while the transmit
-direction is not running (section 6.2). While it runs, ``o_tx_tready`` is
-high whenever the transmit buffer has room for one host beat. The buffer
-holds at least four host beats.
+``o_tx_tready`` is low while ``i_rst_n`` is low and in every cycle in which
+the transmit direction is stopped (sections 6.2 and 8). While it runs,
+``o_tx_tready`` is high whenever the transmit buffer has room for one host
+beat. The buffer holds at least four host beats.
 
 ``o_rx_tuser`` is high with a host beat that may contain wrong bits
 (section 9).
@@ -417,7 +418,9 @@ scrambled and encoded like any host beat and takes the next position in the
 host beat grid. An underrun is counted in ``CNT_TX_UNDERRUNS`` and raises
 the ``TX_UNDERRUN`` interrupt cause only if at least one host beat has been
 accepted since the transmit direction last started. Beats that are filled
-before the first host beat are not counted.
+before the first host beat are not counted. An underrun is counted when its
+zero beat is formed, so a stop can discard up to 8 counted zero beats in
+braided mode and 10 in staircase mode before their last bit reaches the line.
 
 Host beats are never reordered, duplicated or dropped. The transmit
 direction therefore puts host beat ``j`` (counting accepted beats and zero
@@ -606,21 +609,24 @@ n     Counter                  Count
 
 A frame start is counted in ``CNT_RX_FRAMES`` when it completes a lock, and
 when it is checked while locked and does not end the lock, whether its FAW
-matched or missed.
+matched or missed. A check of the locked position and a replacement lock
+decided in the same beat count as one frame start.
 
 The first four counters measure the code, and what they count depends on the
 mode, as given in the following table. A bit is corrected when its final
 decision differs from the sign of its channel LLR (a zero LLR counts as a 0
 decision of the channel), so the sum of the first two counters over the
-decoded bits is the pre-FEC bit error count.
+decoded bits is the pre-FEC bit error count of the FEC data other than the
+staircase pad.
 
 =======================  ====================================  ======================================
 Counter                  Braided                               Staircase
 =======================  ====================================  ======================================
 ``CNT_CORRECTED_ONES``   the 4096 coded bits of both lanes of  the 128 bits of every inner codeword,
-                         a block row pair when it leaves the   staircase bits and pad included, when
-                         decoder                               their block leaves the staircase
-                                                               window
+                         a block row pair when it leaves the   when their block leaves the staircase
+                         decoder                               window, where the 2,584 pad bits of a
+                                                               frame take the LLR +15 and so never
+                                                               count
 ``CNT_CORRECTED_ZEROS``  as above, for bits decided 0          as above, for bits decided 0
 ``CNT_UNCORRECTABLE``    back components of the row pair       row components of a leaving block
                          that fail the final check             whose final syndrome or one of the
@@ -639,11 +645,11 @@ first count after a clear.
 In staircase mode the counts of a block arrive in 32 parts, one for each
 tile row of 16 block rows as the staircase window reads it out. The
 staircase bits and the row components of the tile row count with it. The
-parity and pad bits of inner codeword ``w`` count with the last tile row of
-the block that holds staircase bit ``min(119w, 2088959)`` of the frame, so
-codewords of pad alone count with block 7. Every block of a lock counts,
-block 0 included. A flush drops the counts of the tile rows not yet read
-out.
+parity bits of inner codeword ``w`` count with the last tile row of the
+block that holds staircase bit ``min(119w, 2088959)`` of the frame, so the
+parity of a codeword of pad alone counts with block 7. Every block of a
+lock counts, block 0 included. A flush drops the counts of the tile rows not
+yet read out.
 
 Software reads the counters through a snapshot. Writing 1 to
 ``CNT_CTRL.SNAPSHOT`` (bit 0) copies every counter into its snapshot
@@ -703,9 +709,10 @@ An inversion that falls on one of these bits is skipped, and the position
 still counts. FAW errors would test the alignment hysteresis and pilot errors
 the LOS check rather than the code, and the braided pad is not decoded, so
 errors in it would never be counted. The staircase pad lies inside the inner
-codewords (section 5.4), so it is FEC data and can be inverted. The FEC
-data of each mode is given in section 3.2, and ``STATUS.TX_MODE`` gives the
-mode.
+codewords (section 5.4), so it is FEC data and can be inverted, but the
+receiver replaces it with known zeros, and these inversions are neither
+decoded nor counted. The FEC data of each mode is given in section 3.2, and
+``STATUS.TX_MODE`` gives the mode.
 
 Each lane inverts one bit per mean gap ``M = B + (2^W - 1)/2``, so the bit
 error rate on the FEC data is ``1/M``. ``M`` is set in steps of one bit,
@@ -763,11 +770,11 @@ completes normally, and the transmit direction is stopped, because
 ``CTRL.TX_SOFT_RESET`` holds the transmit direction in reset. The
 configuration, the counters and the interrupt causes are kept, and APB keeps
 working. The transmit direction stops in the cycle after the access phase of
-the write. ``o_tx_tready`` and ``o_line_tx_valid`` are low from the second
-cycle after the access phase, and a host beat transferred before then is
-discarded. Clearing the bit starts the transmit direction as in section 6.2,
-and ``o_tx_tready`` can rise from the second cycle after the access phase.
-``CTRL.TX_ENABLE`` set to 0 has the same effect on the transmit direction.
+the write, and ``o_tx_tready`` is low from that cycle. ``o_line_tx_valid`` is
+low from the second cycle after the access phase. Clearing the bit starts the
+transmit direction as in section 6.2, and ``o_tx_tready`` can rise from the
+second cycle after the access phase. ``CTRL.TX_ENABLE`` set to 0 has the same
+effect on the transmit direction.
 
 ``CTRL.RX_SOFT_RESET`` holds the receive direction in reset in the same way.
 
@@ -798,8 +805,9 @@ A frame start is a stream position ``q`` at which the 128 LLRs of data bits
 0 to 127 of a beat (section 3.1, counted from ``q``) match the FAW. An LLR
 mismatches its FAW bit when it is zero or when its sign differs from the bit
 (a negative LLR stands for 1). The candidate matches when at most
-``ALIGN.FAW_TOLERANCE`` LLRs mismatch. Every position of every beat taken is
-tried.
+``ALIGN.FAW_TOLERANCE`` LLRs mismatch. A position ``q`` is found with the
+beat that holds the last LLR of its FAW, stream position ``q + 135``. Every
+position of every beat taken is tried.
 
 While unlocked, the first match (the lowest stream position when several
 are found together) becomes a candidate, and the candidate is checked again one frame
@@ -1044,8 +1052,11 @@ Cause event and W1C write in one cycle     cause stays set
 Counter event and snapshot in one cycle    event counted after the snapshot
 Counter event and snapshot with clear      event is the first count after the clear
 Counter near its maximum and an event      counter stops at its maximum
-Soft reset write and host transfer         transfer in the same cycle is accepted and
-                                           then discarded by the stop
+Check of the locked position and a         one count in ``CNT_RX_FRAMES``
+replacement lock in one beat
+Soft reset write and host transfer         a transfer in the access phase of the
+                                           write is accepted and then discarded by
+                                           the stop (section 8)
 Alarm change and W1C of its cause          cause stays set
 ``ALARM_INTERVAL`` write at the end of an  the interval ends without a decision and
 interval                                   the next one starts
@@ -1198,8 +1209,10 @@ row and the front columns of every component each put 64 bits on each line.
 Beat 0 exchanges groups 27 and 29, and later beats 15 or 16 groups in turn.
 The kept groups are delayed to meet the exchanged ones, so the line beats of
 frame beat ``k`` leave both instances in the same cycle, two cycles later
-than a single instance would send them. The error injector and the
-loopback act on each line after the exchange.
+than a single instance would send them. A stop of the pair can therefore
+discard up to 9 counted zero beats of each instance before their last bit
+reaches the line (section 6.1). The error injector and the loopback act on
+each line after the exchange.
 
 In the pair the pad of every braided frame carries a frame counter. The
 counter is 0 in the first frame after a start and counts frames modulo
