@@ -102,15 +102,15 @@ SYNTH_BOX_CHECK ?= 1
 # (ports_<corner>.txt): the latest and earliest arrival of each output, and
 # the setup and hold required time of each input. A stub pin takes these, so
 # that a path between the parent and the box, and a wire between two boxes,
-# is checked against the real delay inside the box. A port on a path from an
-# input port to an output port of the box, and a port with no path, keeps
-# the budget instead: the unit was timed with 0.4 of the period outside each
-# of its ports, so the box takes the other 0.6. Such an input has a setup
-# time of 0.6 of the period and a hold time of 0, and such an output is
-# valid 0.6 of the period after the clock, or at once for hold. With
-# SYNTH_STUB_TIMES=0 every pin keeps the budget.
+# is checked against the real delay inside the box. A box without port
+# times keeps the budgets of syn/yf_unit.sdc instead, which leave 0.4 of the
+# period outside an input and 0.6 outside an output, so the box takes the
+# rest. Such an input has a setup time of 0.6 of the period and a hold time
+# of 0, and such an output is valid 0.4 of the period after the clock, or at
+# once for hold. With SYNTH_STUB_TIMES=0 every pin keeps the budget.
 SYNTH_BUDGET ?=
-SYNTH_BUDGET_SHARE := 0.4
+SYNTH_BUDGET_INPUT_SHARE  := 0.4
+SYNTH_BUDGET_OUTPUT_SHARE := 0.6
 SYNTH_STUB_TIMES ?= 1
 
 # Boxes of SYNTH_BUDGET that keep the budget on every pin, for a run made
@@ -294,7 +294,7 @@ synth-time: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS) $(SYNTH_LIBS_FF))
 	      test -s $$file || { echo "synth: FAILED, no port times of $$module ($$file)"; exit 1; }; fi; \
 	    for bound in max min; do \
 	      awk -v cell=$$module -v library=$${module}_$${corner}_$$bound -v clock=i_clk -v bound=$$bound \
-	        -v period=$(SYNTH_PERIOD) -v share=$(SYNTH_BUDGET_SHARE) -v load=$(SYNTH_BUDGET_LOAD) \
+	        -v period=$(SYNTH_PERIOD) -v input_share=$(SYNTH_BUDGET_INPUT_SHARE) -v output_share=$(SYNTH_BUDGET_OUTPUT_SHARE) -v load=$(SYNTH_BUDGET_LOAD) \
 	        -v slew=$(SYNTH_BUDGET_SLEW) -v times=$$file -f tools/synth_stub.awk $$stub.v \
 	        > $$stub.$$corner.$$bound.lib 2>> $(SYNTH_DIR)/stubs/pins_$$corner.rpt; \
 	      grep -q "cell ($$module)" $$stub.$$corner.$$bound.lib || { echo "synth: FAILED, no stub of $$module"; exit 1; }; \

@@ -4,8 +4,8 @@
 
 # Reads the port declarations of one module of a netlist. Arguments: cell=,
 # library=, clock= (the clock pin), bound= (max or min), period= (ps),
-# share= (the part of the period outside each port in the run of the box),
-# load= (fF), slew= (ps at every output) and times= (the port times that
+# input_share= and output_share= (the part of the period outside an input and
+# an output in the run of the box), load= (fF), slew= (ps at every output) and times= (the port times that
 # sta_ports.tcl wrote in the run of the box, or empty). Register sides are
 # timed like register pins and paths from port to port as combinational
 # arcs, so that OpenSTA takes the times from arcs rather than from one
@@ -17,12 +17,14 @@
 # from input ports has one combinational arc for each path line of the times,
 # from the input bits that it lists, with the longest delay in the max library
 # and the shortest in the min library. A port with neither has no arcs. Without
-# times every pin keeps the budget: an input is due 1 - share of the period
-# before the edge with a hold time of 0, and an output is valid 1 - share of
-# the period after the edge, or at once in the min library.
+# times every pin keeps the budget: an input is due 1 - input_share of the
+# period before the edge with a hold time of 0, and an output is valid
+# 1 - output_share of the period after the edge, or at once in the min
+# library.
 
 BEGIN {
-  budget = (1 - share) * period
+  input_budget = (1 - input_share) * period
+  output_budget = (1 - output_share) * period
   if (times != "") {
     while ((getline entry < times) > 0) {
       split(entry, field, " ")
@@ -77,10 +79,10 @@ function arcs(dir, name, setup, hold, delay, k, related) {
   if (times == "") {
     budgeted++
     if (dir == "input") {
-      constraint("setup_rising", budget)
+      constraint("setup_rising", input_budget)
       constraint("hold_rising", 0)
     } else {
-      delay = (bound == "max") ? budget : 0
+      delay = (bound == "max") ? output_budget : 0
       printf "      timing () {\n        related_pin : \"%s\";\n        timing_type : rising_edge;\n", clock
       scalar("cell_rise", delay); scalar("cell_fall", delay)
       scalar("rise_transition", slew); scalar("fall_transition", slew)
