@@ -1126,6 +1126,7 @@ module tb_top;
 
   task automatic test_reset_domains();
     longint underruns;
+    longint restart_cycle;
     int     tx_low;
 
     rx_test = 1'b1;
@@ -1144,6 +1145,7 @@ module tb_top;
     expect_tx_idle(30, "after TX_SOFT_RESET with the receiver running");
     reg_expect("STATUS in TX soft reset", REG_STATUS, 32'h1 << STATUS_RX_LOCKED);
     tx_start(CTRL_BOTH);
+    restart_cycle = u_apb.access_cycle;
     fork
       reg_expect("CTRL right after the TX soft reset", REG_CTRL, CTRL_BOTH);
       begin
@@ -1152,6 +1154,8 @@ module tb_top;
         check(line_rx_valid === 1'b1, "no line beat in the first cycle after the TX restart");
       end
     join
+    check(u_apb.access_cycle == restart_cycle + 2,
+          "the access after the TX restart was not in the first cycle after it");
     wait_cycles(BRD_FRAME_BEATS + $urandom_range(0, 400));
 
     // RX soft reset alone, the line output keeps running
@@ -1160,7 +1164,13 @@ module tb_top;
       begin
         rx_stop(CTRL_BOTH | (32'h1 << CTRL_RX_SOFT_RESET));
         wait_cycles(20);
+
+        // The transmit direction keeps running, so the host can be in one of
+        // its random gaps at the restart. Its gaps are held off around the
+        // write, so that it offers in the first cycle after the restart.
+        u_host.suppress_gaps <= 1'b1;
         rx_start(CTRL_BOTH);
+        restart_cycle = u_apb.access_cycle;
         fork
           reg_expect("CTRL right after the RX soft reset", REG_CTRL, CTRL_BOTH);
           begin
@@ -1168,8 +1178,11 @@ module tb_top;
             check(line_rx_valid === 1'b1, "no line beat in the first cycle after the RX restart");
             check(tx_tvalid === 1'b1,
                   "host did not offer a beat in the first cycle after the RX restart");
+            u_host.suppress_gaps <= 1'b0;
           end
         join
+        check(u_apb.access_cycle == restart_cycle + 2,
+              "the access after the RX restart was not in the first cycle after it");
       end
       repeat (40) begin
         @(posedge clk);

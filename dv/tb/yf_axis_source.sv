@@ -31,6 +31,10 @@ module yf_axis_source
   // empty it. The test clears run_started at every start.
   bit          gap_when_full;
   bit          run_started;
+  // While suppress_gaps is set, no idle cycle is taken and nothing is drawn
+  // for one. Set it with a nonblocking write, so that the offer at the edge
+  // of the write does not depend on the order of the processes.
+  bit          suppress_gaps;
 
   int unsigned offered;
   int unsigned accepted;
@@ -56,6 +60,7 @@ module yf_axis_source
     beat_limit = -1;
     gap_when_full = 1'b0;
     run_started = 1'b0;
+    suppress_gaps = 1'b0;
     offered = 0;
     accepted = 0;
     stall_cycles = 0;
@@ -86,7 +91,7 @@ module yf_axis_source
   endfunction
 
   function automatic bit take_gap();
-    if (gap_when_full && gap_budget == 0) return 1'b0;
+    if (suppress_gaps || (gap_when_full && gap_budget == 0)) return 1'b0;
     if (gap_run < gap_max && (draw() % 100) < gap_percent) begin
       gap_run++;
       if (gap_when_full) gap_budget--;
