@@ -100,26 +100,31 @@ components were both decoded into other codewords.
        with every part and unit as a box of the port times of its own run
        (``syn/README.rst`` sections 5 to 7), every unit, engine and part
        meets setup at the slow corner and hold at the fast corner from
-       register to register, the least being +201.0 ps of setup in
-       ``yf_txfrm`` (``make synth-units``) and +8.6 ps of hold from the
+       register to register, the least being +8.6 ps of hold from the
        enable register of a bank macro to its pin in the lane shell
-       (``make synth-part-yf_brd_win_lane``). The stage 3 bypass wire of the lane, which missed
-       by 347.8 ps between two budgeted boxes, meets setup by 1,269.6 ps
-       and hold by 41.9 ps with the times of both stages, and the
-       completion wire of the staircase window, which missed in the same
-       way, meets setup by 1,286.7 ps (``make
+       (``make synth-part-yf_brd_win_lane``). The stage 3 bypass wire of
+       the lane, which missed by 347.8 ps between two budgeted boxes, meets
+       setup by 1,269.6 ps and hold by 41.9 ps with the times of both
+       stages, and the completion wire of the staircase window, which
+       missed in the same way, meets setup by 1,286.7 ps (``make
        synth-part-yf_brd_win_lane`` and ``make synth-part-yf_stc_win``
-       with the steps of ``make synth-time``). Against the unit budgets
-       alone, the staircase arrival misses by 112.0 ps and the decode stage
-       by 175.8 ps at their ports, and ``yf_ingress`` meets by 0.6 ps,
-       where the window shell and the top meet the clock on the same
-       ports. The layout estimate of the staircase window misses by 228 ps
-       on a path that the window shell meets by 390.1 ps. The hold figures
-       are of ideal clocks, and the hold of the box ports in layout rests
-       on the skew between the blocks, which no run has measured. The
-       loss-of-signal output of ``yf_rxfrm_pilot`` now leaves a register,
-       and its layout meets setup at WC by 95.0 ps and hold at BC by 15.0
-       ps (``make pnr-yf_rxfrm_pilot``), where it missed setup by 41.6 ps.
+       with the steps of ``make synth-time``). The units and parts other
+       than the lane and the staircase window were synthesized and timed
+       again with the split port budgets of ``syn/README.rst`` section 3
+       (``make synth-units`` and ``make synth-part-<part>``, section 6.1).
+       Every inner slack meets, the least being +15.3 ps of setup in
+       ``yf_txfrm``. Against the budgets alone ``yf_egress`` misses setup
+       by 86.9 ps on an input path from ``i_rx_tready`` and ``yf_txfrm`` by
+       24.0 ps on an input path from ``i_inject``, and the layout estimate
+       misses on output paths of ``yf_txfrm`` (326 ps), ``yf_bch_hd_stc``
+       (180 ps), ``yf_gang`` (146 ps) and ``yf_ham_sd`` (31 ps). The lane
+       and the staircase window keep their figures with 0.4 of the period
+       outside both sides of every port, against which the staircase
+       arrival missed by 112.0 ps and the decode stage by 175.8 ps. The
+       layout estimate of the staircase window misses by 228 ps on a path
+       that the window shell meets by 390.1 ps. The hold figures are of
+       ideal clocks, and the hold of the box ports in layout rests on the
+       skew between the blocks, which no run has measured.
    * - Whole-design timing
      - The whole design, timed by parts with every part and unit as a box of
        the port times of its own run, meets setup at the slow corner by
@@ -137,8 +142,13 @@ components were both decoded into other codewords.
        without wires or clock trees. The arc of a box from its inputs to an
        output takes the longest delay of any input in its fan-in, and the
        lane and window parts were timed while the port-time script took its
-       present form (``syn/README.rst`` section 6.1). ``make synth`` as one
-       target and ``make synth-table`` were not run.
+       present form (``syn/README.rst`` section 6.1). The whole design was
+       not timed again with the unit netlists of the split budgets, nor on
+       the RTL of ``f1637bd``, in which ``o_tx_tready`` is also gated with
+       the run state of the transmit direction, so the path from the run
+       registers of ``yf_regs`` and ``yf_gang`` through ``yf_ingress`` to
+       that port is untimed at the top. ``make synth`` as one target and
+       ``make synth-table`` were not run.
    * - Window registers
      - The braided window keeps about 290 kbit of pipeline registers per
        lane outside its macros (``doc/braided_window.rst`` section 5.2),
@@ -257,58 +267,71 @@ components were both decoded into other codewords.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - Twenty-five units and window parts of ``make pnr`` have been laid
-       out, and the last run of each meets every sign-off condition with
-       its routed netlist proved equal to its RTL, but for
-       ``yf_rxfrm_corr`` (``syn/README.rst`` sections 9.5 and 9.6) and the
-       gang shell, which the next item gives. ``yf_rxfrm_corr``
-       run meets setup at WC by 3.5 ps and hold at BC by 32.1 ps, but the
-       proof of its flat routed netlist gave no answer within 3,600 s
-       (``make pnr-yf_rxfrm_corr``), and it has not been laid out again
-       since its correlators became slices. ``yf_brd_win_stage4`` now
-       keeps the merge register of column 0 and meets setup by 2.0 ps and
-       hold by 4.5 ps (``make pnr-yf_brd_win_stage4 CORE_UTILIZATION=16``
-       on ``e579a5f``). Its worst setup and hold paths lead from
-       ``i_decision`` through the H select to ``o_engine_word`` with no
-       register, so they take twice the skew margin of the minimum port
-       delays, and the 2.0 ps of setup slack leaves little room for a
-       change there. ``yf_egress`` meets setup by 319.0 ps and hold by
-       16.3 ps with its own tree in the constraints (``make
-       pnr-yf_egress`` on ``9564456``), with 82,931 hold buffers among
-       its 226,071 cells, on the RTL that holds the FIFO clear of the
-       gang. Not laid out: the soft stages, whose 81,949
-       pins need a die of 684 um alone (stage 3 stopped for memory in the
-       clock tree stage, with a tree of 825 ps), the bank array of a
-       braided lane (146,549 ports exceed the pin positions of its die),
-       and the banks, decode and final parts of the staircase window (each
-       stopped at the 8 GiB address space of a run, in global placement or
-       the clock tree stage). The logic around the units (framer shell,
-       lane shell, windows, decoders, top) is laid out by no run, and
-       ``make pnr`` as one target has not been run. Parts this dominated
-       by pins or port delay credits are better laid out inside their
-       parent.
+     - Twenty-six units and window parts of ``make pnr`` were laid out with
+       the split port budgets and sign-off at both corners
+       (``syn/README.rst`` sections 9.3 to 9.6, ``make pnr-<unit>`` with the
+       settings of ``91d2f3a``). Every run routed every net with no router
+       violation, and 19 meet setup and hold at ``WC`` and ``BC`` with their
+       routed netlists proved equal to their RTL. Six miss setup at ``WC``
+       on an output that leaves logic after a register, which has 40
+       percent of the period less the latency of the unit's own tree:
+       ``yf_txfrm`` by 216.8 ps (pair exchange), ``yf_ham_sd`` by 110.8 ps,
+       ``yf_bch_hd_stc`` by 12.2 ps (23.0 ps in a second run on a smaller
+       die), ``yf_brd_win_stage4`` by 221.7 ps, ``yf_stc_win_arrival`` by
+       698.5 ps and ``yf_gang`` by 329.9 ps. ``yf_stc_win_arrival`` also
+       misses setup at ``BC`` by 84.8 ps and hold by 1.3 ps at ``WC`` and
+       41.3 ps at ``BC``, and ``yf_brd_win_stage4`` misses hold at ``BC``
+       by 3.9 ps on a path from port to port. These outputs would need a
+       register at the port or logic moved across it, which changes the
+       cycle timing of the port, and were not changed. The proof of the
+       flat routed netlist of ``yf_rxfrm_corr``, which meets all four
+       slacks, gave no answer within 3,600 s a second time. The minimum
+       input delay credited to ``yf_egress`` exceeds its routed tree less
+       its skew by 25.5 ps, more than its hold slack of 13.9 ps, so its
+       inputs may be short of hold in the block. Not laid out with any
+       budgets: the soft stages, whose 81,949 pins need a die of 684 um
+       alone (stage 3 stopped for memory in the clock tree stage), the
+       bank array of a braided lane (146,549 ports exceed the pin positions
+       of its die), and the banks, decode and final parts of the staircase
+       window (each stopped at the 8 GiB address space of a run). The logic
+       around the units (framer shell, lane shell, windows, decoders, top)
+       is laid out by no run, and ``make pnr`` as one target has not been
+       run. Minimum port delays at ``WC`` are those read from trees at
+       ``BC``.
    * - Gang shell layout
-     - ``yf_gang`` misses hold at BC in both of its layouts, which routed
-       every net without a violation and whose netlists were proved equal
-       to the RTL. The better run, on ``9605d5a`` with a core of 35 percent
-       (``make pnr-yf_gang CORE_UTILIZATION=35``), meets setup at WC by
-       15.0 ps and misses hold by 159.7 ps at 9,304 endpoints, nearly all
-       loaded straight from an input port: the write data of the deskew
-       macros from ``i_line_llr`` (4,579), the registers of the partner
-       link ``i_link`` (3,123) and those of the transmit line (1,510). The
-       first run, on ``e8ecd1a`` at 50 percent, missed hold by 135.7 ps and
-       setup by 6.1 ps on the reset. The clock pins of the 78 macros are the earliest sinks of the tree,
-       about 160 ps ahead of the registers, and the hold repair took back
-       the delay cells that these inputs need wherever the cells it moved
-       cost setup slack. The row of the unit's own tree in the layout
-       constraints credits its inputs with -40.9 ps, less than the default,
-       and would require 340 ps of hold delay on the decoder input bypass
-       from ``i_line_llr`` to ``o_dec_llr``, which keeps about 15 ps of
-       setup slack, so it cannot be met until the tree is balanced. Of the
-       link outputs, 27 bits (the pair and line fields and the transmit and
-       row valid bits) leave registers that synthesis shares with equal
-       registers of the unit's own pipeline, so these ports are loaded by
-       internal logic as well.
+     - ``yf_gang`` misses setup at ``WC`` by 329.9 ps and hold by 552.4 ps
+       at ``WC`` and 333.5 ps at ``BC`` in its third layout, the first with
+       the row of its own tree in the constraints and the split budgets
+       (``make pnr-yf_gang CORE_UTILIZATION=35``). Its two earlier layouts
+       missed hold at ``BC`` by 135.7 and 159.7 ps. Every run routed every
+       net without a violation and its routed netlist was proved equal to
+       the RTL. The clock pins of its 78 deskew macros are the earliest
+       sinks of its tree, about 164 ps ahead of the registers, so its
+       inputs are credited with -40.9 ps, and the partner link inputs,
+       which enter registers through one or two cells, need more delay
+       than the hold repair placed. The setup miss is the decoder input
+       select from the enable register to ``o_dec_llr``. A tree that gives
+       the macros the latency of the registers, and a register on the
+       decoder input select, would be the next steps.
+   * - Testbench delays by build
+     - The bus-functional models draw from generators of their own, so the
+       host and line streams are the same in every build, but the delays
+       that the tests of ``tb_top`` draw with ``$urandom_range`` and
+       ``$urandom`` take other values in the simulator and in each
+       Verilator build. These tests therefore run the same sequence at
+       other cycles in each build. A check that depends on the cycle of an
+       event against the host stream must hold the host gaps off around
+       it, as ``reset_domains`` does at its receive restart. Drawing the
+       test delays from a generator of the testbench would change the
+       stimulus of about 15 tests and was not done.
+   * - Discarded underruns
+     - Interface section 6.1 gives 8 braided and 10 staircase zero beats,
+       and section 11.3 gives 9 for each instance of the pair, as the most
+       that a stop can discard after they were counted. The figures come
+       from a cycle model of the flow control of the transmit units written
+       from the RTL, not from a simulation of the design. Worked by hand,
+       the braided figure is exact, and the staircase and pair figures are
+       bounded by 11 and 10.
    * - Gang tests of the regression list
      - ``gang_change_enable`` clears ``GANG.ENABLE`` of the secondary and
        then of the primary in traffic. The assertions of the encoder and of
