@@ -275,9 +275,9 @@ components were both decoded into other codewords.
        routed netlists proved equal to their RTL. Six miss setup at ``WC``
        on an output that leaves logic after a register, which has 40
        percent of the period less the latency of the unit's own tree:
-       ``yf_txfrm`` by 216.8 ps (pair exchange), ``yf_ham_sd`` by 110.8 ps,
-       ``yf_bch_hd_stc`` by 12.2 ps (23.0 ps in a second run on a smaller
-       die), ``yf_brd_win_stage4`` by 221.7 ps, ``yf_stc_win_arrival`` by
+       ``yf_txfrm`` by 216.8 ps (pair exchange), ``yf_ham_sd`` by 110.8 ps
+       (118.4 ps in a second run on a smaller die), ``yf_bch_hd_stc`` by
+       12.2 ps (23.0 ps in the same way), ``yf_brd_win_stage4`` by 221.7 ps, ``yf_stc_win_arrival`` by
        698.5 ps and ``yf_gang`` by 329.9 ps. ``yf_stc_win_arrival`` also
        misses setup at ``BC`` by 84.8 ps and hold by 1.3 ps at ``WC`` and
        41.3 ps at ``BC``, and ``yf_brd_win_stage4`` misses hold at ``BC``
