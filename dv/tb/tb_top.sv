@@ -1488,6 +1488,58 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // reset_line_idle: line outputs zero from the first reset edge in traffic
+  // ===========================================================================
+  task automatic reset_in_traffic(input int unsigned cycles);
+    longint first_edge;
+
+    check(line_tx_valid === 1'b1, "o_line_tx_valid low before the reset in traffic");
+    u_line.stop_allowed <= 1'b1;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    first_edge = cycle;
+    fork
+      begin
+        wait_cycles(cycles - 1);
+        rst_n <= 1'b1;
+      end
+      repeat (cycles + 20) begin
+        @(posedge clk);
+        check(line_tx_valid === 1'b0, $sformatf(
+              "o_line_tx_valid high in cycle %0d after a reset from cycle %0d", cycle, first_edge));
+        check(line_tx_pilot === '0, $sformatf(
+              "o_line_tx_pilot not zero in cycle %0d after a reset from cycle %0d", cycle,
+              first_edge));
+        check(line_tx_data === '0, $sformatf(
+              "o_line_tx_data not zero in cycle %0d after a reset of %0d cycles from cycle %0d",
+              cycle, cycles, first_edge));
+      end
+    join
+  endtask
+
+  task automatic test_reset_line_idle();
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(400 + $urandom_range(0, 200));
+    reset_in_traffic(1);
+
+    tx_start(CTRL_STC_RUN);
+    wait_line_beats(400 + $urandom_range(0, 200));
+    reset_in_traffic(1);
+
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(400 + $urandom_range(0, 200));
+    reset_in_traffic(5);
+
+    tx_start(CTRL_STC_RUN);
+    wait_line_beats(400 + $urandom_range(0, 200));
+    reset_in_traffic(5);
+
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(300);
+  endtask
+
+  // ===========================================================================
   // Error injector and alarm helpers
   // ===========================================================================
   // Every injector enable goes to the results file with its segment, the
@@ -1842,6 +1894,7 @@ module tb_top;
       "stc_reset_rst_n": test_stc_reset_rst_n();
       "stc_reset_soft": test_stc_reset_soft();
       "tx_mode_change": test_tx_mode_change();
+      "reset_line_idle": test_reset_line_idle();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
 

@@ -110,6 +110,12 @@ module yf_line_monitor
     check(1'b0, $sformatf(
           "o_line_tx_pilot is not zero while o_line_tx_valid is low in cycle %0d", i_cycle));
 
+  a_data_idle :
+  assert property (@(posedge i_clk) armed && !i_valid |-> i_data == '0)
+  else
+    check(1'b0, $sformatf(
+          "o_line_tx_data is not zero while o_line_tx_valid is low in cycle %0d", i_cycle));
+
   // valid is a register, so it may still be high in the first reset cycle
   a_idle_in_reset :
   assert property (@(posedge i_clk) armed && !i_rst_n && !rst_n_q |-> !i_valid)
