@@ -1488,6 +1488,72 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // tx_stop_ready: no host transfer from the cycle after a stop
+  // ===========================================================================
+  // A host pause ahead of each stop leaves the buffer room for more than one
+  // beat, so the host, offering in every cycle from the access phase of the
+  // stop write on, would find ready high in the cycle after it.
+  int unsigned stop_transfers;
+
+  task automatic stop_with_host_offering(input logic [31:0] stop_value, input string how);
+    longint stop_cycle;
+
+    u_host.enable = 1'b0;
+    wait_cycles(12);
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, stop_value);
+    stop_cycle = u_apb.access_cycle;
+    if (tx_tvalid === 1'b1 && tx_tready === 1'b1) stop_transfers++;
+    @(posedge clk);
+    check(tx_tvalid === 1'b1, $sformatf("host did not offer a beat in the cycle after %s", how));
+    check(tx_tready === 1'b0, $sformatf(
+          "o_tx_tready high in cycle %0d, the first after the access phase of %s in cycle %0d",
+          cycle, how, stop_cycle));
+    expect_tx_idle(20, $sformatf("after %s", how));
+  endtask
+
+  // Ready stays low up to the first cycle after the access phase of the start.
+  task automatic restart_with_host_offering(input logic [31:0] ctrl_value);
+    fork
+      tx_start(ctrl_value);
+      repeat (3) begin
+        @(posedge clk);
+        check(tx_tready === 1'b0, $sformatf("o_tx_tready high in cycle %0d before the restart",
+                                            cycle));
+      end
+    join
+  endtask
+
+  task automatic test_tx_stop_ready();
+    stop_transfers = 0;
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(300 + $urandom_range(0, 200));
+
+    // braided stops
+    stop_with_host_offering(CTRL_TX_SOFT, "the TX_SOFT_RESET write");
+    restart_with_host_offering(CTRL_TX_RUN);
+    wait_line_beats(300 + $urandom_range(0, 200));
+    stop_with_host_offering(0, "the write that clears TX_ENABLE");
+
+    // staircase stops
+    restart_with_host_offering(CTRL_STC_RUN);
+    wait_line_beats(300 + $urandom_range(0, 200));
+    stop_with_host_offering(CTRL_STC_RUN | (32'h1 << CTRL_TX_SOFT_RESET),
+                            "the staircase TX_SOFT_RESET write");
+    restart_with_host_offering(CTRL_STC_RUN);
+    wait_line_beats(300 + $urandom_range(0, 200));
+    stop_with_host_offering(CTRL_MODE_ONE, "the staircase write that clears TX_ENABLE");
+
+    restart_with_host_offering(CTRL_TX_RUN);
+    wait_line_beats(300);
+    $display("%0d of 4 stops with a host transfer in the access phase", stop_transfers);
+    check(stop_transfers > 0, "no stop met a host transfer in its access phase");
+  endtask
+
+  // ===========================================================================
   // reset_line_idle: line outputs zero from the first reset edge in traffic
   // ===========================================================================
   task automatic reset_in_traffic(input int unsigned cycles);
@@ -1894,6 +1960,7 @@ module tb_top;
       "stc_reset_rst_n": test_stc_reset_rst_n();
       "stc_reset_soft": test_stc_reset_soft();
       "tx_mode_change": test_tx_mode_change();
+      "tx_stop_ready": test_tx_stop_ready();
       "reset_line_idle": test_reset_line_idle();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
