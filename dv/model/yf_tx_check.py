@@ -139,16 +139,34 @@ def injected(number, cycles, args):
 
 
 def check_rate(report, number, periods, sent, expected, mask):
-    """Inversions on the line against the model and the programmed rate."""
+    """Inversions on the line against the model and the programmed rate.
+
+    A lane with fixed gaps inverts the same lane bits in beat after beat, which
+    can fall on pilots throughout, so the rate is measured on the other lanes.
+    Every lane is still compared bit by bit with the model.
+    """
     for first, end, config, mode in periods:
+        fixed = inject.fixed_lanes(config)
+        lanes = [lane for lane in range(inject.LANES) if lane not in fixed]
+        if not lanes:
+            report.note("injector on beats %d to %d with fixed gaps of %d bits in every lane: "
+                        "%d bits inverted, model %d, rate not measured" % (
+                            first, end - 1, config.effective_base,
+                            int(np.count_nonzero(sent[first:end] != expected[first:end])),
+                            int(mask[first:end].sum())))
+            continue
+        if fixed:
+            report.note("lanes %s have fixed gaps of %d bits and are left out of the rate"
+                        % (fixed, config.effective_base))
+        columns = inject.lane_columns(lanes)
         frame_beat = np.arange(first, end) % inject.FRAME_BEATS[mode]
-        bits = inject.eligible_bits(end - first, frame_beat == 0, mode)
-        seen = int(np.count_nonzero(sent[first:end] != expected[first:end]))
+        bits = inject.eligible_bits(end - first, frame_beat == 0, mode, lanes)
+        seen = int(np.count_nonzero((sent[first:end] != expected[first:end])[:, columns]))
         mean, bound = inject.rate_bound(config, bits)
         report.note("injector on beats %d to %d at rate %.3g: %d bits inverted, model %d, "
                     "%.1f expected, measured rate %.3g" % (
-                        first, end - 1, config.rate, seen, int(mask[first:end].sum()), mean,
-                        seen / bits))
+                        first, end - 1, config.rate, seen, int(mask[first:end][:, columns].sum()),
+                        mean, seen / bits))
         report.check(abs(seen - mean) <= bound, "segment %d: %d inversions over %d bits, "
                      "%.1f +- %.1f expected at rate %.3g" % (number, seen, bits, mean, bound,
                                                             config.rate))

@@ -1728,6 +1728,49 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // inject_gap_min: GAP_BASE at and below the floor of 32 bits
+  // ===========================================================================
+  // The seed of the last setting of each segment makes the state of lane 31
+  // zero, so that lane inverts every 32 bits beside the long random gaps of
+  // the others.
+  localparam logic [31:0] INJECT_RATE_GAP32 = 32'h0000_0020;
+  localparam logic [31:0] INJECT_RATE_GAP63 = 32'h0000_003F;
+  localparam logic [31:0] INJECT_RATE_GAP5_WIDE = 32'h1F00_0005;
+  localparam logic [31:0] INJECT_SEED_LANE31_ZERO = 32'h28B7_BD67;
+
+  task automatic test_inject_gap_min();
+    u_host.enable = 1'b1;
+    inject_settings(INJECT_RATE_GAP32, 32'h0000_0001);
+    inject_enable(1'b1);
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(200);
+
+    inject_enable(1'b0);
+    inject_settings(INJECT_RATE_GAP63, 32'h6A09_E667);
+    inject_enable(1'b1);
+    wait_line_beats(400);
+
+    inject_enable(1'b0);
+    inject_settings(INJECT_RATE_GAP5_WIDE, INJECT_SEED_LANE31_ZERO);
+    inject_enable(1'b1);
+    wait_line_beats(600);
+
+    // staircase, the first setting taken at the start
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, CTRL_TX_SOFT);
+    wait_cycles(20);
+    inject_settings(INJECT_RATE_GAP63, 32'hBB67_AE85);
+    inject_enable(1'b1);
+    tx_start(CTRL_STC_RUN);
+    wait_line_beats(200);
+
+    inject_enable(1'b0);
+    inject_settings(INJECT_RATE_GAP5_WIDE, INJECT_SEED_LANE31_ZERO);
+    inject_enable(1'b1);
+    wait_line_beats(400);
+  endtask
+
+  // ===========================================================================
   // stc_inject_loopback: staircase loopback with errors injected at 1e-3
   // ===========================================================================
   // The receive direction runs in braided mode before the transmitter starts,
@@ -1962,6 +2005,7 @@ module tb_top;
       "tx_mode_change": test_tx_mode_change();
       "tx_stop_ready": test_tx_stop_ready();
       "reset_line_idle": test_reset_line_idle();
+      "inject_gap_min": test_inject_gap_min();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
 

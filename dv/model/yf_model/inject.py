@@ -53,11 +53,23 @@ def xorshift(x):
     return y ^ ((y << 5) & MASK32)
 
 
+def lane_state(config, lane):
+    """State x[0] of a lane after a restart."""
+    return config.seed ^ ((lane * LANE_KEY) & MASK32)
+
+
+def fixed_lanes(config):
+    """Lanes whose gaps are all GAP_BASE: every lane without spread, else those whose state is 0."""
+    if config.effective_spread == 0:
+        return list(range(LANES))
+    return [lane for lane in range(LANES) if lane_state(config, lane) == 0]
+
+
 def lane_positions(config, lane, length):
     """Lane bit positions below `length` that the lane inverts, in order."""
     base = config.effective_base
     mask = 2 ** config.effective_spread - 1
-    state = config.seed ^ ((lane * LANE_KEY) & MASK32)
+    state = lane_state(config, lane)
     positions = []
     position = 0
     while True:
@@ -95,11 +107,21 @@ def flip_mask(config, beats, first_beat, mode="braided"):
     return drawn & keep.astype(np.uint8), drawn
 
 
-def eligible_bits(beats, first_beat, mode="braided"):
-    """Number of line bits that the injector may invert in the given beats."""
+def lane_columns(lanes):
+    """Line bits of the given lanes, as a mask of one beat."""
+    columns = np.zeros(tx.BEAT_W, dtype=bool)
+    for lane in lanes:
+        columns[LANE_W * lane:LANE_W * (lane + 1)] = True
+    return columns
+
+
+def eligible_bits(beats, first_beat, mode="braided", lanes=range(LANES)):
+    """Number of line bits of the given lanes that the injector may invert in the given beats."""
     pilots, header = protected_bits(mode)
+    columns = lane_columns(lanes)
     first = int(np.count_nonzero(np.asarray(first_beat, dtype=bool)))
-    return beats * int((~pilots).sum()) - first * int((header & ~pilots).sum())
+    return (beats * int((~pilots & columns).sum())
+            - first * int((header & ~pilots & columns).sum()))
 
 
 def rate_bound(config, bits, sigmas=4.0):
