@@ -155,10 +155,13 @@ def check_rate(report, number, periods, sent, expected, mask):
                             int(np.count_nonzero(sent[first:end] != expected[first:end])),
                             int(mask[first:end].sum())))
             continue
-        if fixed:
-            report.note("lanes %s have fixed gaps of %d bits and are left out of the rate"
-                        % (fixed, config.effective_base))
         columns = inject.lane_columns(lanes)
+        if fixed:
+            report.note("lanes %s with fixed gaps of %d bits left out of the rate: %d bits "
+                        "inverted, model %d" % (
+                            fixed, config.effective_base,
+                            int(np.count_nonzero((sent[first:end] != expected[first:end])[:, ~columns])),
+                            int(mask[first:end][:, ~columns].sum())))
         frame_beat = np.arange(first, end) % inject.FRAME_BEATS[mode]
         bits = inject.eligible_bits(end - first, frame_beat == 0, mode, lanes)
         seen = int(np.count_nonzero((sent[first:end] != expected[first:end])[:, columns]))

@@ -1554,11 +1554,13 @@ module tb_top;
   endtask
 
   // ===========================================================================
-  // reset_line_idle: line outputs zero from the first reset edge in traffic
+  // reset_line_idle, reset_line_pulse: line outputs zero from the first reset
+  // edge in traffic
   // ===========================================================================
   task automatic reset_in_traffic(input int unsigned cycles);
     longint first_edge;
 
+    check(cycles > 0, "reset of zero cycles");
     check(line_tx_valid === 1'b1, "o_line_tx_valid low before the reset in traffic");
     u_line.stop_allowed <= 1'b1;
     rst_n <= 1'b0;
@@ -1584,22 +1586,18 @@ module tb_top;
   endtask
 
   task automatic test_reset_line_idle();
+    int unsigned reset_cycles;
+
+    reset_cycles = 5;
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
     u_host.enable = 1'b1;
     tx_start(CTRL_TX_RUN);
     wait_line_beats(400 + $urandom_range(0, 200));
-    reset_in_traffic(1);
+    reset_in_traffic(reset_cycles);
 
     tx_start(CTRL_STC_RUN);
     wait_line_beats(400 + $urandom_range(0, 200));
-    reset_in_traffic(1);
-
-    tx_start(CTRL_TX_RUN);
-    wait_line_beats(400 + $urandom_range(0, 200));
-    reset_in_traffic(5);
-
-    tx_start(CTRL_STC_RUN);
-    wait_line_beats(400 + $urandom_range(0, 200));
-    reset_in_traffic(5);
+    reset_in_traffic(reset_cycles);
 
     tx_start(CTRL_TX_RUN);
     wait_line_beats(300);
