@@ -1154,7 +1154,10 @@ module tb_top;
     join
     wait_cycles(BRD_FRAME_BEATS + $urandom_range(0, 400));
 
-    // RX soft reset alone, the line output keeps running
+    // RX soft reset alone, the line output keeps running. The host takes no
+    // gap from here, so that it offers a beat right after the RX restart
+    // whatever the ready pattern before.
+    u_host.gap_percent = 0;
     tx_low = 0;
     fork
       begin
