@@ -376,6 +376,16 @@ components were both decoded into other codewords.
        write of ``GANG`` and while an instance runs without
        ``GANG.ENABLE``. The events of the pair test lists are placed for
        the lock times of seed 1.
+   * - Reset of one cycle in traffic
+     - ``reset_line_pulse`` pulls ``i_rst_n`` low for one cycle in braided
+       and then in staircase traffic. The line outputs are zero from the
+       reset edge on, and every segment matches the model, but in the cycle
+       after each reset the design assertion ``a_line_continuous`` of
+       ``yf_txfrm`` reports that line valid fell while running, and after
+       the staircase reset ``a_count_step`` of ``yf_regs_count`` reports
+       that counter 7 did not add its increment. Resets of five cycles
+       (``reset_line_idle``) trip neither. The test is a known issue in
+       ``dv/tests/tx.list``.
    * - Minimum port delays of layout
      - The minimum port delays assume that the register beyond a port sits
        on a tree with the latency and skew of the unit's own tree. In the
