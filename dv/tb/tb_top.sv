@@ -1158,7 +1158,10 @@ module tb_top;
           "the access after the TX restart was not in the first cycle after it");
     wait_cycles(BRD_FRAME_BEATS + $urandom_range(0, 400));
 
-    // RX soft reset alone, the line output keeps running
+    // RX soft reset alone, the line output keeps running. The host takes no
+    // gap from here, so that it offers a beat right after the RX restart
+    // whatever the ready pattern before.
+    u_host.gap_percent = 0;
     tx_low = 0;
     fork
       begin
@@ -1501,6 +1504,122 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // tx_stop_ready: no host transfer from the cycle after a stop
+  // ===========================================================================
+  // A host pause ahead of each stop leaves the buffer room for more than one
+  // beat, so the host, offering in every cycle from the access phase of the
+  // stop write on, would find ready high in the cycle after it.
+  int unsigned stop_transfers;
+
+  task automatic stop_with_host_offering(input logic [31:0] stop_value, input string how);
+    longint stop_cycle;
+
+    u_host.enable = 1'b0;
+    wait_cycles(12);
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, stop_value);
+    stop_cycle = u_apb.access_cycle;
+    if (tx_tvalid === 1'b1 && tx_tready === 1'b1) stop_transfers++;
+    @(posedge clk);
+    check(tx_tvalid === 1'b1, $sformatf("host did not offer a beat in the cycle after %s", how));
+    check(tx_tready === 1'b0, $sformatf(
+          "o_tx_tready high in cycle %0d, the first after the access phase of %s in cycle %0d",
+          cycle, how, stop_cycle));
+    expect_tx_idle(20, $sformatf("after %s", how));
+  endtask
+
+  // Ready stays low up to the first cycle after the access phase of the start.
+  task automatic restart_with_host_offering(input logic [31:0] ctrl_value);
+    fork
+      tx_start(ctrl_value);
+      repeat (3) begin
+        @(posedge clk);
+        check(tx_tready === 1'b0, $sformatf("o_tx_tready high in cycle %0d before the restart",
+                                            cycle));
+      end
+    join
+  endtask
+
+  task automatic test_tx_stop_ready();
+    stop_transfers = 0;
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(300 + $urandom_range(0, 200));
+
+    // braided stops
+    stop_with_host_offering(CTRL_TX_SOFT, "the TX_SOFT_RESET write");
+    restart_with_host_offering(CTRL_TX_RUN);
+    wait_line_beats(300 + $urandom_range(0, 200));
+    stop_with_host_offering(0, "the write that clears TX_ENABLE");
+
+    // staircase stops
+    restart_with_host_offering(CTRL_STC_RUN);
+    wait_line_beats(300 + $urandom_range(0, 200));
+    stop_with_host_offering(CTRL_STC_RUN | (32'h1 << CTRL_TX_SOFT_RESET),
+                            "the staircase TX_SOFT_RESET write");
+    restart_with_host_offering(CTRL_STC_RUN);
+    wait_line_beats(300 + $urandom_range(0, 200));
+    stop_with_host_offering(CTRL_MODE_ONE, "the staircase write that clears TX_ENABLE");
+
+    restart_with_host_offering(CTRL_TX_RUN);
+    wait_line_beats(300);
+    $display("%0d of 4 stops with a host transfer in the access phase", stop_transfers);
+    check(stop_transfers > 0, "no stop met a host transfer in its access phase");
+  endtask
+
+  // ===========================================================================
+  // reset_line_idle, reset_line_pulse: line outputs zero from the first reset
+  // edge in traffic
+  // ===========================================================================
+  task automatic reset_in_traffic(input int unsigned cycles);
+    longint first_edge;
+
+    check(cycles > 0, "reset of zero cycles");
+    check(line_tx_valid === 1'b1, "o_line_tx_valid low before the reset in traffic");
+    u_line.stop_allowed <= 1'b1;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    first_edge = cycle;
+    fork
+      begin
+        wait_cycles(cycles - 1);
+        rst_n <= 1'b1;
+      end
+      repeat (cycles + 20) begin
+        @(posedge clk);
+        check(line_tx_valid === 1'b0, $sformatf(
+              "o_line_tx_valid high in cycle %0d after a reset from cycle %0d", cycle, first_edge));
+        check(line_tx_pilot === '0, $sformatf(
+              "o_line_tx_pilot not zero in cycle %0d after a reset from cycle %0d", cycle,
+              first_edge));
+        check(line_tx_data === '0, $sformatf(
+              "o_line_tx_data not zero in cycle %0d after a reset of %0d cycles from cycle %0d",
+              cycle, cycles, first_edge));
+      end
+    join
+  endtask
+
+  task automatic test_reset_line_idle();
+    int unsigned reset_cycles;
+
+    reset_cycles = 5;
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
+    u_host.enable = 1'b1;
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(400 + $urandom_range(0, 200));
+    reset_in_traffic(reset_cycles);
+
+    tx_start(CTRL_STC_RUN);
+    wait_line_beats(400 + $urandom_range(0, 200));
+    reset_in_traffic(reset_cycles);
+
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(300);
+  endtask
+
+  // ===========================================================================
   // Error injector and alarm helpers
   // ===========================================================================
   // Every injector enable goes to the results file with its segment, the
@@ -1620,6 +1739,49 @@ module tb_top;
       inject_enable(1'b1);
       wait_cycles(40);
     end
+  endtask
+
+  // ===========================================================================
+  // inject_gap_min: GAP_BASE at and below the floor of 32 bits
+  // ===========================================================================
+  // The seed of the last setting of each segment makes the state of lane 31
+  // zero, so that lane inverts every 32 bits beside the long random gaps of
+  // the others.
+  localparam logic [31:0] INJECT_RATE_GAP32 = 32'h0000_0020;
+  localparam logic [31:0] INJECT_RATE_GAP63 = 32'h0000_003F;
+  localparam logic [31:0] INJECT_RATE_GAP5_WIDE = 32'h1F00_0005;
+  localparam logic [31:0] INJECT_SEED_LANE31_ZERO = 32'h28B7_BD67;
+
+  task automatic test_inject_gap_min();
+    u_host.enable = 1'b1;
+    inject_settings(INJECT_RATE_GAP32, 32'h0000_0001);
+    inject_enable(1'b1);
+    tx_start(CTRL_TX_RUN);
+    wait_line_beats(200);
+
+    inject_enable(1'b0);
+    inject_settings(INJECT_RATE_GAP63, 32'h6A09_E667);
+    inject_enable(1'b1);
+    wait_line_beats(400);
+
+    inject_enable(1'b0);
+    inject_settings(INJECT_RATE_GAP5_WIDE, INJECT_SEED_LANE31_ZERO);
+    inject_enable(1'b1);
+    wait_line_beats(600);
+
+    // staircase, the first setting taken at the start
+    u_line.stop_allowed <= 1'b1;
+    u_apb.write(REG_CTRL, CTRL_TX_SOFT);
+    wait_cycles(20);
+    inject_settings(INJECT_RATE_GAP63, 32'hBB67_AE85);
+    inject_enable(1'b1);
+    tx_start(CTRL_STC_RUN);
+    wait_line_beats(200);
+
+    inject_enable(1'b0);
+    inject_settings(INJECT_RATE_GAP5_WIDE, INJECT_SEED_LANE31_ZERO);
+    inject_enable(1'b1);
+    wait_line_beats(400);
   endtask
 
   // ===========================================================================
@@ -1855,6 +2017,9 @@ module tb_top;
       "stc_reset_rst_n": test_stc_reset_rst_n();
       "stc_reset_soft": test_stc_reset_soft();
       "tx_mode_change": test_tx_mode_change();
+      "tx_stop_ready": test_tx_stop_ready();
+      "reset_line_idle": test_reset_line_idle();
+      "inject_gap_min": test_inject_gap_min();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
 
