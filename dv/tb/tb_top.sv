@@ -1158,10 +1158,7 @@ module tb_top;
           "the access after the TX restart was not in the first cycle after it");
     wait_cycles(BRD_FRAME_BEATS + $urandom_range(0, 400));
 
-    // RX soft reset alone, the line output keeps running. The host takes no
-    // gap from here, so that it offers a beat right after the RX restart
-    // whatever the ready pattern before.
-    u_host.gap_percent = 0;
+    // RX soft reset alone, the line output keeps running
     tx_low = 0;
     fork
       begin
