@@ -408,7 +408,15 @@ components were both decoded into other codewords.
        the staircase reset ``a_count_step`` of ``yf_regs_count`` reports
        that counter 7 did not add its increment. Resets of five cycles
        (``reset_line_idle``) trip neither. The test is a known issue in
-       ``dv/tests/tx.list``.
+       ``dv/tests/tx.list``. Whether the assertions or the design are at
+       fault has not been traced.
+   * - Host source at a transmit start
+     - ``tx_start`` of ``tb_top`` clears the gap budget of the host source
+       with a blocking write, which a refill of the source at the same
+       clock edge can overwrite. After a reset with the host stalled, the
+       host took random gaps in the first cycles of the next run, which is
+       why ``reset_line_idle`` allows underruns. The race was read from the
+       source and is not proven.
    * - Minimum port delays of layout
      - The minimum port delays assume that the register beyond a port sits
        on a tree with the latency and skew of the unit's own tree. In the
