@@ -399,17 +399,16 @@ components were both decoded into other codewords.
        write of ``GANG`` and while an instance runs without
        ``GANG.ENABLE``. The events of the pair test lists are placed for
        the lock times of seed 1.
-   * - Reset of one cycle in traffic
-     - ``reset_line_pulse`` pulls ``i_rst_n`` low for one cycle in braided
-       and then in staircase traffic. The line outputs are zero from the
-       reset edge on, and every segment matches the model, but in the cycle
-       after each reset the design assertion ``a_line_continuous`` of
-       ``yf_txfrm`` reports that line valid fell while running, and after
-       the staircase reset ``a_count_step`` of ``yf_regs_count`` reports
-       that counter 7 did not add its increment. Resets of five cycles
-       (``reset_line_idle``) trip neither. The test is a known issue in
-       ``dv/tests/tx.list``. Whether the assertions or the design are at
-       fault has not been traced.
+   * - Assertions across a reset of one cycle
+     - An assertion with ``disable iff (!i_rst_n)`` and ``|=>`` whose
+       antecedent holds in the cycle of a reset of one cycle is not
+       disabled there, because the reset is already released when the
+       attempt starts, so it checks the cycle after the reset against the
+       state before it. ``a_line_continuous`` of ``yf_txfrm`` and
+       ``a_count_step`` of ``yf_regs_count`` fired so in
+       ``reset_line_pulse`` and now take the sampled reset into their
+       antecedents. The other assertions of this form were not changed,
+       because no test makes them fire.
    * - Host source at a transmit start
      - ``tx_start`` of ``tb_top`` clears the gap budget of the host source
        with a blocking write, which a refill of the source at the same

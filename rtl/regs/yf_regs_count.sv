@@ -192,9 +192,10 @@ module yf_regs_count
 
   for (genvar n = 0; n < COUNTERS; n++) begin : g_count_check
 
+    // The sampled reset keeps a reset of one cycle out of the antecedent
     a_count_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !clear_r |=> count_value[n] == saturating_add(
+        i_rst_n && !clear_r |=> count_value[n] == saturating_add(
         $past(count_value[n]), $past(g_counter[n].increment_r)
     ))
     else $error("yf_regs_count: counter %0d did not add its increment", n);

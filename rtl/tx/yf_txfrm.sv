@@ -493,9 +493,11 @@ module yf_txfrm
   end
 
   // line output
+  // The sampled reset keeps a reset of one cycle out of the antecedent,
+  // because disable iff sees the reset already released there.
   a_line_continuous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_line_tx_valid && i_run |=> o_line_tx_valid)
+    i_rst_n && o_line_tx_valid && i_run |=> o_line_tx_valid)
   else $error("yf_txfrm: line valid dropped while running");
 
   a_line_stops :
