@@ -1643,6 +1643,13 @@ module tb_top;
               inject_rate, inject_seed);
   endtask
 
+  // A new rate and seed in traffic, taken at the enable that follows
+  task automatic inject_change(input logic [31:0] rate, input logic [31:0] seed);
+    inject_enable(1'b0);
+    inject_settings(rate, seed);
+    inject_enable(1'b1);
+  endtask
+
   // The interval write goes last, because it starts the first interval.
   task automatic alarm_setup(input int unsigned interval, input int unsigned sd_set,
                              input int unsigned sd_clear, input int unsigned sf_set,
@@ -1686,9 +1693,7 @@ module tb_top;
     wait_line_beats(1300);
 
     // new rate, taken at the next enable
-    inject_enable(1'b0);
-    inject_settings(INJECT_RATE_1E3, 32'hCAFE_F00D);
-    inject_enable(1'b1);
+    inject_change(INJECT_RATE_1E3, 32'hCAFE_F00D);
     reg_expect("INJECT_RATE at 1e-3", REG_INJECT_RATE, INJECT_RATE_1E3);
     wait_line_beats(short_run ? 1600 : 4000);
 
@@ -1731,9 +1736,7 @@ module tb_top;
     // lower decades
     low_rates = '{INJECT_RATE_1E5, INJECT_RATE_1E6, INJECT_RATE_1E7, INJECT_RATE_LOWEST};
     foreach (low_rates[i]) begin
-      inject_enable(1'b0);
-      inject_settings(low_rates[i], 32'h57C0_0010 + 32'(i));
-      inject_enable(1'b1);
+      inject_change(low_rates[i], 32'h57C0_0010 + 32'(i));
       wait_cycles(40);
     end
   endtask
@@ -1756,14 +1759,10 @@ module tb_top;
     tx_start(CTRL_TX_RUN);
     wait_line_beats(200);
 
-    inject_enable(1'b0);
-    inject_settings(INJECT_RATE_GAP63, 32'h6A09_E667);
-    inject_enable(1'b1);
+    inject_change(INJECT_RATE_GAP63, 32'h6A09_E667);
     wait_line_beats(400);
 
-    inject_enable(1'b0);
-    inject_settings(INJECT_RATE_GAP5_WIDE, INJECT_SEED_LANE31_ZERO);
-    inject_enable(1'b1);
+    inject_change(INJECT_RATE_GAP5_WIDE, INJECT_SEED_LANE31_ZERO);
     wait_line_beats(600);
 
     // staircase, the first setting taken at the start
@@ -1775,9 +1774,7 @@ module tb_top;
     tx_start(CTRL_STC_RUN);
     wait_line_beats(200);
 
-    inject_enable(1'b0);
-    inject_settings(INJECT_RATE_GAP5_WIDE, INJECT_SEED_LANE31_ZERO);
-    inject_enable(1'b1);
+    inject_change(INJECT_RATE_GAP5_WIDE, INJECT_SEED_LANE31_ZERO);
     wait_line_beats(400);
   endtask
 
