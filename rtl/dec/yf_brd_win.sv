@@ -406,7 +406,7 @@ module yf_brd_win
   else $error("yf_brd_win: beat in the cycle of a flush");
 
   a_row_valid_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_valid |=> !o_row_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_row_valid |=> !o_row_valid)
   else $error("yf_brd_win: row valid longer than one cycle");
 `endif
 

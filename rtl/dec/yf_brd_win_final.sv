@@ -269,8 +269,8 @@ module yf_brd_win_final
   else $error("yf_brd_win_final: flag set on the row leaving");
 
   a_flush_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_clear
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $past(
+      i_rst_n && i_clear
   ) |-> flag_r == '0 ##1 accumulator_r == '0)
   else $error("yf_brd_win_final: flags or checks left after flush");
 `endif

@@ -263,7 +263,8 @@ module yf_stc_win_decode
   end
 
   a_spare_columns_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) column_last |=> spare_write == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_rst_n && !i_flush && column_last |=> spare_write == '0)
   else $error("yf_stc_win_decode: spare columns of the last tile column written non-zero");
 
   a_decoders_in_step :

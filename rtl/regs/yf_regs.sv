@@ -597,15 +597,17 @@ module yf_regs
   else $error("yf_regs: penable without psel");
 
   a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |-> $past(setup_or_wait))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && access_phase |-> $past(setup_or_wait))
   else $error("yf_regs: access phase without setup phase");
 
   a_access_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_phase |-> $stable(request))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && access_phase |-> $stable(request))
   else $error("yf_regs: address or control changed in access phase");
 
   a_idle_after_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> !i_apb_penable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && access |=> !i_apb_penable)
   else $error("yf_regs: penable held after a completed access");
 
   a_controls_known :

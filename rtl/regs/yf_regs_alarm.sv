@@ -187,7 +187,7 @@ module yf_regs_alarm
   else $error("yf_regs_alarm: alarm raised after a reset cycle");
 
   a_idle_when_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_sd && !o_sf)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_run |=> !o_sd && !o_sf)
   else $error("yf_regs_alarm: alarm raised while the receive direction is stopped");
 
   a_change_only_on_decision :

@@ -192,7 +192,6 @@ module yf_regs_count
 
   for (genvar n = 0; n < COUNTERS; n++) begin : g_count_check
 
-    // The sampled reset keeps a reset of one cycle out of the antecedent
     a_count_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rst_n && !clear_r |=> count_value[n] == saturating_add(
@@ -202,7 +201,7 @@ module yf_regs_count
 
     a_count_after_clear :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        clear_r |=> count_value[n] == COUNTER_W'($past(
+        i_rst_n && clear_r |=> count_value[n] == COUNTER_W'($past(
         g_counter[n].increment_r
     )))
     else $error("yf_regs_count: counter %0d not cleared to its increment", n);

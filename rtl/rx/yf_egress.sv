@@ -168,7 +168,7 @@ module yf_egress
   // ===========================================================================
 `ifndef SYNTHESIS
   a_stopped_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_rx_tvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_run |=> !o_rx_tvalid)
   else $error("yf_egress: host beat offered while stopped");
 
   a_reset_idle :

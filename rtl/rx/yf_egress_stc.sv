@@ -413,7 +413,7 @@ module yf_egress_stc
 
   a_burst_consecutive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      send && paced && beats_left_r > BEATS_W'(1) ##1 paced |-> send)
+      i_rst_n && i_run && send && paced && beats_left_r > BEATS_W'(1) ##1 paced |-> send)
   else $error("yf_egress_stc: burst of host beats interrupted");
 
   a_beats_left_range :

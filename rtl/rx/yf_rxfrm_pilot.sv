@@ -124,7 +124,7 @@ module yf_rxfrm_pilot
   a_window_start_is_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_start |-> i_beat);
   a_los_after_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_los |-> $past(i_beat));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && o_los |-> $past(i_beat));
 `endif
 
 endmodule

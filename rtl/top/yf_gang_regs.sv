@@ -217,7 +217,7 @@ module yf_gang_regs
   else $error("yf_gang_regs: irq differs from status and enable");
 
   a_event_wins :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event != '0 |=> (int_status_r & $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_event != '0 |=> (int_status_r & $past(
       i_event
   )) == $past(
       i_event

@@ -718,7 +718,7 @@ module yf_gang_rx
 
   a_lead_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      locked_r && check_beyond |-> ##[0:LEAD_DELAY-1] flush)
+      i_rst_n && locked_r && check_beyond |-> ##[0:LEAD_DELAY-1] flush)
   else $error("yf_gang_rx: lead beyond the limit without a flush of the pair");
 
   a_partner_slots :
@@ -742,7 +742,8 @@ module yf_gang_rx
   else $error("yf_gang_rx: first flag without a beat");
 
   a_flush_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush_event |-> $past(locked_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && o_flush_event |-> $past(locked_r))
   else $error("yf_gang_rx: flush of a pair that was not locked");
 `endif
 

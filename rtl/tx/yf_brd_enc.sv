@@ -186,7 +186,7 @@ module yf_brd_enc
 
   a_info_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      i_info_valid && !o_info_ready |=> i_info_valid && $stable(
+      i_rst_n && i_run && i_info_valid && !o_info_ready |=> i_info_valid && $stable(
       i_info
   ) && $stable(
       i_info_first
@@ -195,7 +195,7 @@ module yf_brd_enc
 
   a_coded_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      o_coded_valid && !i_coded_ready |=> o_coded_valid && $stable(
+      i_rst_n && i_run && o_coded_valid && !i_coded_ready |=> o_coded_valid && $stable(
       o_coded
   ) && $stable(
       o_coded_first
@@ -213,7 +213,7 @@ module yf_brd_enc
   else $error("yf_brd_enc: ready while not running");
 
   a_no_output_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_coded_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_run |=> !o_coded_valid)
   else $error("yf_brd_enc: coded group while not running");
 
   a_spare_behind_output :

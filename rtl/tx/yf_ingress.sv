@@ -566,7 +566,7 @@ module yf_ingress
   else $error("yf_ingress: tready during reset");
 
   a_ready_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_tx_tready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_run |=> !o_tx_tready)
   else $error("yf_ingress: tready while not running");
 
   a_no_transfer_stopped :
@@ -617,12 +617,13 @@ module yf_ingress
   else $error("yf_ingress: beat position taken while the keys are reloaded");
 
   a_underrun_after_host :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_underrun |-> $past(check_host_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && o_underrun |-> $past(check_host_r))
   else $error("yf_ingress: underrun before the first host beat");
 
   a_mode_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_run
+      i_rst_n && i_run
   ) && i_run |-> i_mode == mode_r)
   else $error("yf_ingress: mode changed while running");
 

@@ -448,7 +448,7 @@ module yf_stc_enc
 
   a_coded_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      o_coded_valid && !i_coded_ready |=> o_coded_valid && $stable(
+      i_rst_n && i_run && o_coded_valid && !i_coded_ready |=> o_coded_valid && $stable(
       o_coded
   ) && $stable(
       o_coded_first
@@ -460,7 +460,7 @@ module yf_stc_enc
   else $error("yf_stc_enc: ready while not running");
 
   a_no_output_stopped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_coded_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_run |=> !o_coded_valid)
   else $error("yf_stc_enc: coded word while not running");
 
   a_spare_behind_output :

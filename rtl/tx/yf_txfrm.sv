@@ -417,7 +417,7 @@ module yf_txfrm
 
   a_coded_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_run && i_coded_valid && !o_coded_ready |=>
+    i_rst_n && i_run && i_coded_valid && !o_coded_ready |=>
       !i_run || (i_coded_valid && $stable(
       i_coded
   ) && $stable(
@@ -427,13 +427,13 @@ module yf_txfrm
 
   a_mode_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_run
+      i_rst_n && i_run
   ) && i_run |-> i_mode == mode_r)
   else $error("yf_txfrm: mode changed while running");
 
   a_gang_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_run
+      i_rst_n && i_run
   ) && i_run |-> $stable(
       {i_gang, i_secondary}
   ))
@@ -493,15 +493,13 @@ module yf_txfrm
   end
 
   // line output
-  // The sampled reset keeps a reset of one cycle out of the antecedent,
-  // because disable iff sees the reset already released there.
   a_line_continuous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && o_line_tx_valid && i_run |=> o_line_tx_valid)
   else $error("yf_txfrm: line valid dropped while running");
 
   a_line_stops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> !o_line_tx_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_run |=> !o_line_tx_valid)
   else $error("yf_txfrm: line valid after a stop");
 
   a_pilot_mask :
