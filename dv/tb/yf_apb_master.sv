@@ -115,14 +115,15 @@ module yf_apb_master
   // Assertions
   // ===========================================================================
   a_setup_then_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_psel && !o_penable |=> o_psel && o_penable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_psel && !o_penable |=> o_psel && o_penable)
   else
     check(1'b0, $sformatf("APB setup phase not followed by the access phase in cycle %0d", i_cycle
           ));
 
   a_access_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_psel && o_penable && !i_pready |=> $stable(
+    i_rst_n && o_psel && o_penable && !i_pready |=> $stable(
       {o_paddr, o_pwrite, o_pwdata, o_pstrb}
   ))
   else

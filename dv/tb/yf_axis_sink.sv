@@ -94,12 +94,12 @@ module yf_axis_sink
 
   a_valid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop_allowed)
-    i_tvalid && !o_tready |=> i_tvalid)
+    i_rst_n && !drop_allowed && i_tvalid && !o_tready |=> i_tvalid)
   else check(1'b0, $sformatf("o_rx_tvalid dropped before the transfer in cycle %0d", i_cycle));
 
   a_data_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop_allowed)
-    i_tvalid && !o_tready |=> $stable(
+    i_rst_n && !drop_allowed && i_tvalid && !o_tready |=> $stable(
       i_tdata
   ) && $stable(
       i_tuser

@@ -138,12 +138,14 @@ module yf_axis_source
   // Assertions
   // ===========================================================================
   a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid && !i_tready |=> o_tvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_tvalid && !i_tready |=> o_tvalid)
   else
     check(1'b0, $sformatf("host source dropped valid before the transfer in cycle %0d", i_cycle));
 
   a_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid && !i_tready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_tvalid && !i_tready |=> $stable(
       o_tdata
   ))
   else check(1'b0, $sformatf("host source changed data before the transfer in cycle %0d", i_cycle));

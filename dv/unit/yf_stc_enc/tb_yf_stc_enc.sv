@@ -274,12 +274,13 @@ module tb_yf_stc_enc;
 
   a_coded_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    run && coded_valid && !coded_ready |=> !run || (coded_valid && $stable({coded, coded_first})))
+    rst_n && run && coded_valid && !coded_ready |=> !run || (coded_valid && $stable({coded, coded_first})))
   else check(1'b0, $sformatf("coded word dropped or changed before its transfer in cycle %0d", cycle));
 
   // Both flags are registers, so the check starts in the second cycle of a stop.
   a_idle_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) !run && $past(!run) |-> !coded_valid && !info_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !run && $past(rst_n && !run) |-> !coded_valid && !info_ready)
   else check(1'b0, $sformatf("o_coded_valid or o_info_ready high while stopped in cycle %0d", cycle));
 
 endmodule
