@@ -1913,6 +1913,281 @@ module tb_top;
   endtask
 
   // ===========================================================================
+  // reset_pulse_counts, reset_pulse_gang: a reset of one cycle at a given
+  // offset from the access phase of a register write
+  // ===========================================================================
+  // rst_n changes only at rising edges, by nonblocking writes, so it is low in
+  // whole cycles. The edge that ends cycle n samples the values of cycle n,
+  // and there the monitor counts the cycles with rst_n low and keeps the last.
+  longint      reset_low_last = -1;
+  int unsigned reset_low_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      reset_low_last  <= cycle;
+      reset_low_total <= reset_low_total + 1;
+    end
+  end
+
+  // Called right after a rising edge: rst_n is low in cycle low_cycle alone.
+  task automatic reset_pulse(input longint low_cycle);
+    check(cycle < low_cycle, $sformatf(
+          "reset of one cycle planned for cycle %0d, but cycle %0d has already ended", low_cycle,
+          cycle));
+    while (cycle + 1 < low_cycle) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic expect_pulse(input int unsigned total_before, input longint access,
+                              input int unsigned offset);
+    check(reset_low_total - total_before == 1 && reset_low_last == access + offset, $sformatf(
+          "i_rst_n low in %0d cycles up to cycle %0d, expected cycle %0d = A+%0d alone",
+          reset_low_total - total_before, reset_low_last, access + offset, offset));
+  endtask
+
+  // The first access has its setup phase in the first cycle after the reset,
+  // and both directions stay stopped.
+  task automatic first_cycles_after_pulse(input longint low_cycle,
+                                          input logic [APB_ADDR_W-1:0] addr,
+                                          output logic [31:0] data, input string when);
+    fork
+      u_apb.read(addr, data);
+      repeat (16) begin
+        @(posedge clk);
+        check(line_tx_valid === 1'b0, $sformatf("o_line_tx_valid high in cycle %0d %s", cycle,
+                                                when));
+        check(tx_tready === 1'b0, $sformatf("o_tx_tready high in cycle %0d %s", cycle, when));
+        check(rx_tvalid === 1'b0, $sformatf("o_rx_tvalid high in cycle %0d %s", cycle, when));
+        check(irq === 1'b0, $sformatf("o_irq high in cycle %0d %s", cycle, when));
+      end
+    join
+    check(u_apb.access_cycle == low_cycle + 2, $sformatf(
+          "APB access phase in cycle %0d, expected %0d after a setup phase in the first cycle %s",
+          u_apb.access_cycle, low_cycle + 2, when));
+  endtask
+
+  task automatic read_counters(input logic [31:0] control, output longint values[COUNTERS]);
+    logic [31:0] low;
+    logic [31:0] high;
+    u_apb.write(REG_CNT_CTRL, control);
+    for (int n = 0; n < COUNTERS; n++) begin
+      u_apb.read(REG_CNT_BASE + APB_ADDR_W'(8 * n), low);
+      u_apb.read(REG_CNT_BASE + APB_ADDR_W'(8 * n + 4), high);
+      check(high[31:16] == '0, $sformatf("counter %0d: high word bits 31:16 are not zero", n));
+      values[n] = longint'({high[15:0], low});
+    end
+  endtask
+
+  task automatic check_gang_reset(input string when);
+    reg_expect({"GANG ", when}, REG_GANG, 0);
+    reg_expect({"GANG_STATUS ", when}, REG_GANG_STATUS, 0);
+    reg_expect({"GANG_LEAD ", when}, REG_GANG_LEAD, 0);
+    reg_expect({"GANG_INT_STATUS ", when}, REG_GANG_INT_STATUS, 0);
+    reg_expect({"GANG_INT_ENABLE ", when}, REG_GANG_INT_ENABLE, 0);
+  endtask
+
+  // Interface section 8: every register at its reset value, every counter
+  // and every interrupt cause cleared, both directions stopped.
+  task automatic check_after_pulse(input string when);
+    longint values[COUNTERS];
+    build_reg_map();
+    check_all_registers(when);
+    check_gang_reset(when);
+    read_counters(CNT_SNAPSHOT, values);
+    foreach (values[n])
+      check(values[n] == 0, $sformatf("counter %0d reads %0d in a snapshot %s", n, values[n],
+                                      when));
+    reg_expect({"INT_STATUS after the snapshot ", when}, REG_INT_STATUS, 0);
+    reg_expect({"GANG_INT_STATUS after the snapshot ", when}, REG_GANG_INT_STATUS, 0);
+    check(irq === 1'b0, $sformatf("o_irq high %s", when));
+  endtask
+
+  // Offsets of the reset from the access phase, +RESET_OFFSET1=, +RESET_OFFSET2=, ...
+  task automatic reset_offsets(input int unsigned first, input int unsigned last,
+                               output int unsigned offsets[$]);
+    int unsigned offset;
+    offsets = {};
+    for (int k = 1; $value$plusargs($sformatf("RESET_OFFSET%0d=%%d", k), offset); k++)
+      offsets.push_back(offset);
+    if (offsets.size() == 0) for (int unsigned k = first; k <= last; k++) offsets.push_back(k);
+    foreach (offsets[i]) check(offsets[i] > 0, "reset offset of zero cycles");
+  endtask
+
+  // ===========================================================================
+  // reset_pulse_counts: a reset of one cycle just after a snapshot with clear
+  // ===========================================================================
+  // Staircase loopback with errors injected at about 1.5e-2, so that once the
+  // receiver is locked the code counters count at every tile row and most
+  // host beats fail. Each round starts from the reset state, locks, and after
+  // PULSE_BEATS line beats (6,000 by default) and its delay writes the
+  // snapshot with clear in cycle A and resets for one cycle in cycle
+  // A + offset. Round k takes +RESET_OFFSETk, +RESET_DELAYk (cycles, default
+  // 0) and +RESET_READYk, the share of cycles with host RX ready (default
+  // 100). With a ready of 0 the output FIFO stays full and beats are dropped
+  // instead of delivered. The list row holds the host RX off in its second
+  // round and delays that clear by 7 cycles, which puts it in a cycle where
+  // the counts of a tile row arrive.
+  localparam logic [31:0] CTRL_STC_LOOP = CTRL_LOOP | CTRL_MODE_ONE;
+  localparam logic [31:0] PULSE_ALIGN = 32'h000C_0301;
+  localparam logic [31:0] PULSE_INJECT_RATE = 32'h0300_0040;
+
+  task automatic pulse_counts_round(input int unsigned round, input int unsigned offset,
+                                    input int unsigned beats, input int unsigned delay,
+                                    input int unsigned ready);
+    longint      values      [COUNTERS];
+    longint      access;
+    int unsigned total_before;
+    logic [31:0] data;
+    string       when;
+
+    u_host_rx.ready_percent = ready;
+    reg_write(REG_ALIGN, PULSE_ALIGN);
+    inject_settings(PULSE_INJECT_RATE, 32'h5EED_0001);
+    inject_enable(1'b1);
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+    tx_start(CTRL_STC_LOOP);
+    wait_rx_locked(700);
+    wait_line_beats(beats);
+    wait_cycles(delay);
+
+    // the counters count before the clear
+    read_counters(CNT_SNAPSHOT, values);
+    $display("round %0d, ready %0d percent, counters before the clear in cycle %0d: %p", round,
+             ready, u_apb.access_cycle, values);
+    for (int n = 0; n <= CNT_UNCORRECTABLE; n++)
+      check(values[n] > 0, $sformatf("counter %0d did not count in the locked loopback", n));
+    check(ready == 0 || values[CNT_FAILED_BEATS] > 0, "no failed host beat counted");
+    check(ready == 100 || values[CNT_FIFO_DROPS] > 0, "no drop counted with host RX held off");
+
+    // snapshot with clear in cycle A, reset in cycle A + offset
+    u_line.stop_allowed <= 1'b1;
+    u_host_rx.drop_allowed = 1'b1;
+    u_apb.write(REG_CNT_CTRL, CNT_CLEAR);
+    access = u_apb.access_cycle;
+    total_before = reset_low_total;
+    reset_pulse(access + offset);
+    when = $sformatf("after a reset of one cycle at A+%0d, A = %0d", offset, access);
+    $display("snapshot with clear in cycle %0d, i_rst_n low in cycle %0d", access,
+             access + offset);
+    first_cycles_after_pulse(access + offset, REG_INT_STATUS, data, when);
+    check_equal({"INT_STATUS in the first access ", when}, data, 0);
+    u_host_rx.drop_allowed = 1'b0;
+    check_after_pulse(when);
+    expect_pulse(total_before, access, offset);
+  endtask
+
+  task automatic test_reset_pulse_counts();
+    int unsigned offsets[$];
+    int unsigned beats;
+    int unsigned delay;
+    int unsigned ready;
+
+    rx_test = 1'b1;
+    beats = 6000;
+    void'($value$plusargs("PULSE_BEATS=%d", beats));
+    reset_offsets(1, 1, offsets);
+    foreach (offsets[i]) begin
+      delay = 0;
+      ready = 100;
+      void'($value$plusargs($sformatf("RESET_DELAY%0d=%%d", i + 1), delay));
+      void'($value$plusargs($sformatf("RESET_READY%0d=%%d", i + 1), ready));
+      pulse_counts_round(i + 1, offsets[i], beats, delay, ready);
+    end
+  endtask
+
+  // ===========================================================================
+  // reset_pulse_gang: a reset of one cycle around the PARTNER event
+  // ===========================================================================
+  // tb_top has no partner on the gang link. The GANG register takes a write
+  // at the end of its access phase A, its pair field is registered at the
+  // sender and again at the receiver (interface section 11.1), so the pair
+  // view holds ENABLE from A+3. The pair is not formed, so the PARTNER event
+  // is in A+3 and the cause is set from A+4 (sections 7.4, 11.2 and 11.8).
+  localparam logic [31:0] GANG_SECONDARY = 32'h1 << GANG_ENABLE;
+  localparam logic [31:0] CAUSE_GANG_PARTNER = 32'h1 << GANG_INT_PARTNER;
+  localparam int unsigned PARTNER_EVENT = 3;
+
+  task automatic pulse_gang_round(input int unsigned offset);
+    longint      access;
+    int unsigned total_before;
+    logic [31:0] data;
+    string       when;
+
+    reg_expect($sformatf("GANG before the write of the round at A+%0d", offset), REG_GANG, 0);
+    u_apb.write(REG_GANG, GANG_SECONDARY);
+    access = u_apb.access_cycle;
+    when = $sformatf("after a reset of one cycle at A+%0d of the GANG write in cycle A = %0d",
+                     offset, access);
+
+    // with the reset after A+4, the cause is seen set first
+    if (offset > PARTNER_EVENT + 1) begin
+      while (cycle + 1 < access + PARTNER_EVENT) @(posedge clk);
+      u_apb.read(REG_GANG_INT_STATUS, data);
+      check(u_apb.access_cycle == access + PARTNER_EVENT + 1, $sformatf(
+            "GANG_INT_STATUS read in cycle %0d, expected A+%0d", u_apb.access_cycle,
+            PARTNER_EVENT + 1));
+      check_equal($sformatf("GANG_INT_STATUS in cycle A+%0d ahead of the reset at A+%0d",
+                            PARTNER_EVENT + 1, offset), data, CAUSE_GANG_PARTNER);
+    end
+
+    total_before = reset_low_total;
+    reset_pulse(access + offset);
+    $display("GANG written in cycle %0d, i_rst_n low in cycle %0d", access, access + offset);
+    first_cycles_after_pulse(access + offset, REG_GANG_INT_STATUS, data, when);
+    check_equal({"GANG_INT_STATUS in the first access ", when}, data, 0);
+    check_gang_reset(when);
+    check_after_pulse(when);
+    expect_pulse(total_before, access, offset);
+  endtask
+
+  // Without a reset in the way: o_irq from the cause in every cycle after the
+  // write, the registers of the lone instance, then a reset of one cycle away
+  // from the event clears the cause and the enable.
+  task automatic gang_partner_cause();
+    longint      access;
+    int unsigned total_before;
+    logic [31:0] data;
+    string       when;
+
+    u_apb.write(REG_GANG_INT_ENABLE, CAUSE_GANG_PARTNER);
+    u_apb.write(REG_GANG, GANG_SECONDARY);
+    access = u_apb.access_cycle;
+    for (int n = 1; n <= 8; n++) begin
+      @(posedge clk);
+      check(irq === (n > PARTNER_EVENT), $sformatf(
+            "o_irq %b in cycle A+%0d after the GANG write in cycle A = %0d, PARTNER set from A+%0d",
+            irq, n, access, PARTNER_EVENT + 1));
+    end
+    reg_expect("GANG of the lone instance", REG_GANG, GANG_SECONDARY);
+    reg_expect("GANG_STATUS of the lone instance", REG_GANG_STATUS, 0);
+    reg_expect("GANG_LEAD of the lone instance", REG_GANG_LEAD, 0);
+    reg_expect("GANG_INT_STATUS of the lone instance", REG_GANG_INT_STATUS, CAUSE_GANG_PARTNER);
+    reg_expect("STATUS of the lone instance", REG_STATUS, 0);
+    check(irq === 1'b1, "o_irq low with the PARTNER cause set and enabled");
+
+    total_before = reset_low_total;
+    access = cycle;
+    reset_pulse(access + 1);
+    when = $sformatf("after a reset of one cycle in cycle %0d with the PARTNER cause set",
+                     access + 1);
+    first_cycles_after_pulse(access + 1, REG_GANG_INT_STATUS, data, when);
+    check_equal({"GANG_INT_STATUS in the first access ", when}, data, 0);
+    check_gang_reset(when);
+    check_after_pulse(when);
+    expect_pulse(total_before, access, 1);
+  endtask
+
+  task automatic test_reset_pulse_gang();
+    int unsigned offsets[$];
+    reset_offsets(1, 6, offsets);
+    foreach (offsets[i]) pulse_gang_round(offsets[i]);
+    gang_partner_cause();
+  endtask
+
+  // ===========================================================================
   // Receive port outside the receive tests
   // ===========================================================================
   a_rx_idle :
@@ -2014,6 +2289,8 @@ module tb_top;
       "tx_stop_ready": test_tx_stop_ready();
       "reset_line_idle": test_reset_line_idle();
       "inject_gap_min": test_inject_gap_min();
+      "reset_pulse_counts": test_reset_pulse_counts();
+      "reset_pulse_gang": test_reset_pulse_gang();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
 
