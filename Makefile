@@ -212,7 +212,9 @@ regress:
 # Tests of tb_top stay in the simulator that need four states
 # (FOUR_STATE_TESTS) or a random start (random-init), and so do the tests
 # named by the mutant rows, because make mutants takes their first seeds as
-# passed there (dv/tests/README.rst section 4). The coverage of the Verilator
+# passed there (dv/tests/README.rst section 4). The tests of resets of one
+# cycle (RESET_PULSE_TESTS) stay there too, because the assertion faults that
+# they catch in the simulator passed in Verilator. The coverage of the Verilator
 # runs is merged, and yf_top must reach COVERAGE_MIN percent of its lines and
 # of its branches. A missing or unread figure fails.
 COVERAGE_DIR     := $(BUILD)/coverage
@@ -220,7 +222,9 @@ COVERAGE_MIN     := 90
 COVERAGE_SCOPE   := tb_top.u_dut
 COVERAGE_FLAGS   := --coverage-line --coverage-user
 FOUR_STATE_TESTS := reset_rst_n stc_reset_rst_n stc_rx_clean
-COVERAGE_ARGS     = --verilator-top tb_top $(addprefix --keep-in-simulator ,$(FOUR_STATE_TESTS)) \
+RESET_PULSE_TESTS := reset_pulse_counts reset_pulse_gang
+COVERAGE_ARGS     = --verilator-top tb_top \
+  $(addprefix --keep-in-simulator ,$(FOUR_STATE_TESTS) $(RESET_PULSE_TESTS)) \
   --keep-tests-of dv/mutants/mutants.csv
 
 test-sim:

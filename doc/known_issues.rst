@@ -399,16 +399,23 @@ components were both decoded into other codewords.
        write of ``GANG`` and while an instance runs without
        ``GANG.ENABLE``. The events of the pair test lists are placed for
        the lock times of seed 1.
-   * - Assertions across a reset of one cycle
-     - An assertion with ``disable iff (!i_rst_n)`` and ``|=>`` whose
-       antecedent holds in the cycle of a reset of one cycle is not
-       disabled there, because the reset is already released when the
-       attempt starts, so it checks the cycle after the reset against the
-       state before it. ``a_line_continuous`` of ``yf_txfrm`` and
-       ``a_count_step`` of ``yf_regs_count`` fired so in
-       ``reset_line_pulse`` and now take the sampled reset into their
-       antecedents. The other assertions of this form were not changed,
-       because no test makes them fire.
+   * - Assertion across a reset of the partner
+     - ``a_row_partner_valid`` of ``yf_gang`` compares, while the pair is
+       locked, the row flags that arrive from the partner through two
+       registers with its own row flags of two cycles before. A reset of
+       the partner alone clears the partner's link from the next cycle,
+       and the pair can still be locked two cycles later, so the
+       assertion can fire when a row pair leaves the decoders in the cycle
+       of that reset. This was found by reading the source, and no run
+       has shown it. ``gang_reset_secondary`` resets the secondary alone
+       and passes.
+   * - Assertions across a reset in Verilator
+     - Without the sampled reset in their antecedents,
+       ``a_count_after_clear`` of ``yf_regs_count`` and ``a_event_wins``
+       of ``yf_gang_regs`` fail in ``reset_pulse_counts`` and
+       ``reset_pulse_gang`` in the simulator and pass in Verilator. Both
+       tests therefore run in the simulator in CI, and the Verilator build
+       can miss assertion faults across a reset of one cycle.
    * - Host source at a transmit start
      - ``tx_start`` of ``tb_top`` clears the gap budget of the host source
        with a blocking write, which a refill of the source at the same
