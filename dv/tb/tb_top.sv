@@ -881,19 +881,29 @@ module tb_top;
   // where the model has no event.
   localparam logic [31:0] INT_ALL = (32'h1 << INT_CAUSES) - 1;
 
-  task automatic log_counters(input string label, input logic [31:0] control);
-    logic  [31:0] low;
-    logic  [31:0] high;
-    string        line;
+  task automatic read_counters(input logic [31:0] control, output longint access,
+                               output longint values[COUNTERS]);
+    logic [31:0] low;
+    logic [31:0] high;
 
     u_apb.write(REG_CNT_CTRL, control);
-    line = $sformatf("counters %s %0d %0d", label, u_apb.access_cycle, control[1]);
+    access = u_apb.access_cycle;
     for (int n = 0; n < COUNTERS; n++) begin
       u_apb.read(REG_CNT_BASE + APB_ADDR_W'(8 * n), low);
       u_apb.read(REG_CNT_BASE + APB_ADDR_W'(8 * n + 4), high);
       check(high[31:16] == '0, $sformatf("counter %0d: high word bits 31:16 are not zero", n));
-      line = {line, $sformatf(" %0d", {high[15:0], low})};
+      values[n] = longint'({high[15:0], low});
     end
+  endtask
+
+  task automatic log_counters(input string label, input logic [31:0] control);
+    longint access;
+    longint values[COUNTERS];
+    string  line;
+
+    read_counters(control, access, values);
+    line = $sformatf("counters %s %0d %0d", label, access, control[1]);
+    foreach (values[n]) line = {line, $sformatf(" %0d", values[n])};
     $fdisplay(results, "%s", line);
   endtask
 
@@ -1968,18 +1978,6 @@ module tb_top;
           u_apb.access_cycle, low_cycle + 2, when));
   endtask
 
-  task automatic read_counters(input logic [31:0] control, output longint values[COUNTERS]);
-    logic [31:0] low;
-    logic [31:0] high;
-    u_apb.write(REG_CNT_CTRL, control);
-    for (int n = 0; n < COUNTERS; n++) begin
-      u_apb.read(REG_CNT_BASE + APB_ADDR_W'(8 * n), low);
-      u_apb.read(REG_CNT_BASE + APB_ADDR_W'(8 * n + 4), high);
-      check(high[31:16] == '0, $sformatf("counter %0d: high word bits 31:16 are not zero", n));
-      values[n] = longint'({high[15:0], low});
-    end
-  endtask
-
   task automatic check_gang_reset(input string when);
     reg_expect({"GANG ", when}, REG_GANG, 0);
     reg_expect({"GANG_STATUS ", when}, REG_GANG_STATUS, 0);
@@ -1991,11 +1989,12 @@ module tb_top;
   // Interface section 8: every register at its reset value, every counter
   // and every interrupt cause cleared, both directions stopped.
   task automatic check_after_pulse(input string when);
-    longint values[COUNTERS];
+    longint snapshot;
+    longint values  [COUNTERS];
     build_reg_map();
     check_all_registers(when);
     check_gang_reset(when);
-    read_counters(CNT_SNAPSHOT, values);
+    read_counters(CNT_SNAPSHOT, snapshot, values);
     foreach (values[n])
       check(values[n] == 0, $sformatf("counter %0d reads %0d in a snapshot %s", n, values[n],
                                       when));
@@ -2037,6 +2036,7 @@ module tb_top;
                                     input int unsigned beats, input int unsigned delay,
                                     input int unsigned ready);
     longint      values      [COUNTERS];
+    longint      snapshot;
     longint      access;
     int unsigned total_before;
     logic [31:0] data;
@@ -2054,9 +2054,9 @@ module tb_top;
     wait_cycles(delay);
 
     // the counters count before the clear
-    read_counters(CNT_SNAPSHOT, values);
-    $display("round %0d, ready %0d percent, counters before the clear in cycle %0d: %p", round,
-             ready, u_apb.access_cycle, values);
+    read_counters(CNT_SNAPSHOT, snapshot, values);
+    $display("round %0d, ready %0d percent, counters of the snapshot in cycle %0d: %p", round,
+             ready, snapshot, values);
     for (int n = 0; n <= CNT_UNCORRECTABLE; n++)
       check(values[n] > 0, $sformatf("counter %0d did not count in the locked loopback", n));
     check(ready == 0 || values[CNT_FAILED_BEATS] > 0, "no failed host beat counted");
