@@ -478,27 +478,6 @@ components were both decoded into other codewords.
        into the spare staircase columns 510 and 511, which no read uses,
        and is killed by the assertion that these columns are written as
        zeros.
-   * - CI run time
-     - ``make check`` through ``.ci/run`` on a clean clone of ``7ad07d7``
-       with an empty ``HOME`` passed in 2,629 s on 8 cores with 19,324 s
-       of CPU time on an otherwise idle machine, past the 30 minutes aimed
-       at (lint 1,385 s, ``test-sim`` 1,261 s with 6,174 s of CPU time,
-       coverage 2,600 s with 5,299 s, mutants 1,147 s, proofs 1,166 s,
-       schedule 986 s, elaboration 380 s). A run of ``68d24bd``, before
-       the assertion change of ``36270fa``, took 2,819 s. With every lane
-       on 8 jobs the machine runs at a load of about 35, and the CPU time
-       is about twice the 10,232 s of the run of ``7804528``, although only
-       the five tests added since (about 400 s of CPU time) are new. The
-       cause was not found.
-       The 2-core run of ``36270fa`` under ``taskset -c 0,1`` had passed
-       lint (789 s), the schedule check (318 s), the elaboration check (37
-       s) and the proofs (1,366 s) when the disk of the machine filled
-       after 48 minutes, so the limit of 100 minutes on two cores is not
-       shown. The last 2-core run that finished, of ``e6e55d9`` before the
-       gang, passed in 4,874 s with 9,687 s of CPU time. The gang added the
-       pair tests (about 1,290 s of CPU time), the proof of
-       ``formal/gang_rx`` and the larger ``yf_top`` of every build, so the
-       2-core time may exceed its limit.
    * - Idle mode clock gates
      - A gate of the idle mode closes 64 cycles after its mode, reset and
        the stop of its direction have all ended. The 64 cycles are a margin
