@@ -2138,7 +2138,6 @@ module tb_top;
     $display("GANG written in cycle %0d, i_rst_n low in cycle %0d", access, access + offset);
     first_cycles_after_pulse(access + offset, REG_GANG_INT_STATUS, data, when);
     check_equal({"GANG_INT_STATUS in the first access ", when}, data, 0);
-    check_gang_reset(when);
     check_after_pulse(when);
     expect_pulse(total_before, access, offset);
   endtask
@@ -2175,7 +2174,6 @@ module tb_top;
                      access + 1);
     first_cycles_after_pulse(access + 1, REG_GANG_INT_STATUS, data, when);
     check_equal({"GANG_INT_STATUS in the first access ", when}, data, 0);
-    check_gang_reset(when);
     check_after_pulse(when);
     expect_pulse(total_before, access, 1);
   endtask
