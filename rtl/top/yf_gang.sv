@@ -612,9 +612,11 @@ module yf_gang
       pair_tx_run |-> partner_tx_valid_r == tx_valid_2_r)
   else $error("yf_gang: partner transmit beat out of step");
 
+  // A partner in reset sends a link word of zeros, which drops its row flag,
+  // and the pair is still locked in the cycle in which that word arrives.
   a_row_partner_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pair_locked |-> partner_row_valid_r == row_valid_2_r)
+      pair_locked && partner_r != '0 |-> partner_row_valid_r == row_valid_2_r)
   else $error("yf_gang: partner row counts out of step");
 
   a_row_odd_within :
