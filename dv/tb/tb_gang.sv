@@ -1318,6 +1318,202 @@ module tb_gang;
   endtask
 
   // ===========================================================================
+  // reset_pulse: resets of one cycle of the secondary while the pair receives
+  // ===========================================================================
+  // Braided loopback, the host offering a beat in every cycle and the sink
+  // always ready. Round k resets the secondary alone in cycle PULSE_AT + k
+  // of the pair line, counted from its first beat, with the pair locked and
+  // row pairs leaving the decoders about every four cycles. The secondary is
+  // then set up again and the pair forms and locks anew, so the five rounds
+  // cover five consecutive cycles of the same point of the reception.
+  localparam logic [31:0] PULSE_ALIGN     = 32'h000C_0301;
+  localparam logic [31:0] ALIGN_RESET     = 32'h000C_0302;
+  localparam logic [31:0] CTRL_RX_LOOP    = CTRL_RX_RUN | (32'h1 << CTRL_LOOPBACK);
+  localparam int unsigned PULSE_ROUNDS    = 5;
+  localparam int unsigned PULSE_AT        = 800;
+  localparam int unsigned PULSE_LOCK_POLL = 16;
+
+  // The monitor counts the cycles with the reset of the secondary low and
+  // keeps the last, sampled at the edge that ends each cycle. It also notes
+  // whether a row pair left the decoders of the primary in that cycle, and
+  // the cycle of the row pair before, which only the strobe between decoder
+  // and gang logic shows.
+  longint      secondary_low_last  = -1;
+  int unsigned secondary_low_total = 0;
+  bit          secondary_low_row;
+  longint      secondary_row_before;
+  longint      primary_row_last    = -1;
+
+  always @(posedge clk) begin
+    if (u_dut.u_primary.u_gang.i_row_valid === 1'b1) primary_row_last <= cycle;
+    if (rst_n_secondary !== 1'b1) begin
+      secondary_low_last   <= cycle;
+      secondary_low_total  <= secondary_low_total + 1;
+      secondary_low_row    <= u_dut.u_primary.u_gang.i_row_valid === 1'b1;
+      secondary_row_before <= primary_row_last;
+    end
+  end
+
+  // Called right after a rising edge: the reset of the secondary is low in
+  // cycle low_cycle alone.
+  task automatic secondary_pulse(input longint low_cycle);
+    check(cycle < low_cycle, $sformatf(
+          "reset of one cycle planned for cycle %0d, but cycle %0d has already ended", low_cycle,
+          cycle));
+    while (cycle + 1 < low_cycle) @(posedge clk);
+    rst_n_secondary <= 1'b0;
+    @(posedge clk);
+    rst_n_secondary <= 1'b1;
+  endtask
+
+  // Pair setup of both instances or of the secondary alone, receive first
+  // and then both directions
+  task automatic pulse_setup(input bit both);
+    if (both) begin
+      write_both(REG_ALIGN, PULSE_ALIGN, PULSE_ALIGN);
+      write_both(REG_CTRL, CTRL_RX_LOOP, CTRL_RX_LOOP);
+      write_both(REG_CTRL, CTRL_LOOP, CTRL_LOOP);
+    end else begin
+      reg_write(SECONDARY, REG_GANG, GANG_SECONDARY_ON);
+      reg_write(SECONDARY, REG_ALIGN, PULSE_ALIGN);
+      reg_write(SECONDARY, REG_CTRL, CTRL_RX_LOOP);
+      reg_write(SECONDARY, REG_CTRL, CTRL_LOOP);
+    end
+  endtask
+
+  task automatic pulse_round(input int unsigned round, output bit on_row);
+    logic   [31:0] status;
+    logic   [31:0] data;
+    longint        line_start;
+    longint        low_cycle;
+    int unsigned   total_before;
+
+    // pair line start and lock
+    while (line_tx_valid[PRIMARY] !== 1'b1) @(posedge clk);
+    line_start = cycle;
+    low_cycle  = line_start + PULSE_AT + round;
+    do begin
+      wait_cycles(PULSE_LOCK_POLL);
+      expect_pair_status($sformatf("in round %0d before the reset", round), 0, 0, status);
+    end while (!status[GANG_STATUS_LOCKED] && cycle + 2 * PULSE_LOCK_POLL < low_cycle);
+    check(status[GANG_STATUS_LOCKED], $sformatf(
+          "round %0d: the pair is not locked in cycle %0d, %0d cycles before the planned reset",
+          round, cycle, low_cycle - cycle));
+
+    // reset of one cycle, with the directions of both allowed to stop
+    allow_rx_drop(low_cycle + PAIR_VIEW_CYCLES + 8);
+    u_line_p.stop_allowed <= 1'b1;
+    u_line_s.stop_allowed <= 1'b1;
+    total_before = secondary_low_total;
+    secondary_pulse(low_cycle);
+    rx_log("reset_s", low_cycle);
+    $fdisplay(results, "reset_s %0d", low_cycle);
+    ctrl_shadow[SECONDARY] = '0;
+    gang_shadow[SECONDARY] = '0;
+    single_reset           = 1'b1;
+    pair_update(SECONDARY, 1'b1, low_cycle);
+
+    // The first access has its setup phase in the first cycle after the
+    // reset, and both lines and both host ports stop.
+    fork
+      reg_expect(SECONDARY, "GANG after its reset of one cycle", REG_GANG, 0);
+      begin
+        wait_cycles(PAIR_VIEW_CYCLES + 6);
+        repeat (16) begin
+          @(posedge clk);
+          check(line_tx_valid[PRIMARY] === 1'b0 && line_tx_valid[SECONDARY] === 1'b0,
+                $sformatf("line TX valid in cycle %0d, after the reset of the secondary in %0d",
+                          cycle, low_cycle));
+          check(tx_tready === 1'b0 && rx_tvalid === 1'b0, $sformatf(
+                "host ports active in cycle %0d, after the reset of the secondary in %0d", cycle,
+                low_cycle));
+        end
+      end
+    join
+    check(secondary_low_total - total_before == 1 && secondary_low_last == low_cycle,
+          $sformatf("reset of the secondary low in %0d cycles up to cycle %0d, expected %0d alone",
+                    secondary_low_total - total_before, secondary_low_last, low_cycle));
+    check(u_apb_s.access_cycle == low_cycle + 2, $sformatf(
+          "APB access phase of the secondary in cycle %0d, expected %0d after a setup phase in the first cycle after its reset",
+          u_apb_s.access_cycle, low_cycle + 2));
+    on_row = secondary_low_row;
+    $display("round %0d: secondary reset in line cycle %0d (cycle %0d) %s, row pair before in line cycle %0d",
+             round, low_cycle - line_start, low_cycle, on_row ? "with a row pair leaving" :
+             "between row pairs", secondary_row_before - line_start);
+
+    // the secondary at its reset values, the primary as configured
+    reg_expect(SECONDARY, "CTRL after its reset", REG_CTRL, 0);
+    reg_expect(SECONDARY, "ALIGN after its reset", REG_ALIGN, ALIGN_RESET);
+    reg_expect(SECONDARY, "GANG_STATUS after its reset", REG_GANG_STATUS, STATUS_PARTNER);
+    reg_expect(SECONDARY, "GANG_INT_STATUS after its reset", REG_GANG_INT_STATUS, 0);
+    reg_expect(SECONDARY, "GANG_INT_ENABLE after its reset", REG_GANG_INT_ENABLE, 0);
+    reg_expect(SECONDARY, "INT_STATUS after its reset", REG_INT_STATUS, 0);
+    reg_expect(PRIMARY, "GANG kept through the reset of the partner", REG_GANG, GANG_PRIMARY_ON);
+    reg_expect(PRIMARY, "CTRL kept through the reset of the partner", REG_CTRL, CTRL_LOOP);
+    reg_expect(PRIMARY, "ALIGN kept through the reset of the partner", REG_ALIGN, PULSE_ALIGN);
+    reg_expect(PRIMARY, "GANG_STATUS with the partner reset", REG_GANG_STATUS, 0);
+    reg_read(PRIMARY, REG_GANG_INT_STATUS, data);
+    check(data[GANG_INT_PARTNER] && data[GANG_INT_FLUSH], $sformatf(
+          "GANG_INT_STATUS 0x%0h of the primary: PARTNER and FLUSH not both set by the reset of the locked partner",
+          data));
+
+    // the pair formed again
+    clear_causes();
+    pulse_setup(1'b0);
+    wait_cycles(PAIR_VIEW_CYCLES + 2);
+    expect_pair_status($sformatf("in round %0d after the secondary was set up again", round),
+                       STATUS_PAIR_ALL & ~(STATUS_LOCKED | STATUS_LEAD_VALID),
+                       run_status(CTRL_LOOP), status);
+  endtask
+
+  task automatic test_reset_pulse();
+    logic [31:0] data[SIDES];
+    bit          on_row;
+    int unsigned row_rounds;
+    int unsigned matched_before;
+
+    runs          = $fopen("rx_runs.txt", "w");
+    run_ctrl      = CTRL_LOOP;
+    pairing_check = 1'b1;
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+    pair_form();
+    pulse_setup(1'b1);
+
+    row_rounds = 0;
+    for (int unsigned round = 0; round < PULSE_ROUNDS; round++) begin
+      pulse_round(round, on_row);
+      row_rounds += int'(on_row);
+    end
+    check(row_rounds > 0, $sformatf(
+          "none of the %0d resets of the secondary fell in a cycle with a row pair leaving the decoders",
+          PULSE_ROUNDS));
+
+    // the last pair locks and delivers again
+    wait_pair_locked("after the last reset of the secondary", 80);
+    read_both(REG_GANG_INT_STATUS, data);
+    for (int side = 0; side < SIDES; side++)
+      check(data[side][GANG_INT_LOCK], $sformatf(
+            "GANG_INT_STATUS 0x%0h of the %s: the pair did not lock after the last reset",
+            data[side], side_name(side)));
+    matched_before = pairs_matched;
+    for (int wait_count = 0; wait_count < PULSE_AT && pairs_matched == matched_before;
+         wait_count++)
+      @(posedge clk);
+    check(pairs_matched > matched_before,
+          "no unflagged host RX beat matched a sent beat after the last reset");
+    $display("%0d of %0d resets with a row pair leaving; %0d host RX beats matched sent beats, %0d zero pairs",
+             row_rounds, PULSE_ROUNDS, pairs_matched, zero_pairs);
+
+    u_line_p.stop_allowed <= 1'b1;
+    u_line_s.stop_allowed <= 1'b1;
+    write_both(REG_CTRL, 0, 0);
+    wait_rx_idle(100);
+    $fclose(runs);
+    runs = 0;
+  endtask
+
+  // ===========================================================================
   // Test selection, watchdog and verdict
   // ===========================================================================
   initial begin
@@ -1366,6 +1562,7 @@ module tb_gang;
 
     case (test)
       "gang": test_gang();
+      "reset_pulse": test_reset_pulse();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
 
