@@ -399,16 +399,15 @@ components were both decoded into other codewords.
        write of ``GANG`` and while an instance runs without
        ``GANG.ENABLE``. The events of the pair test lists are placed for
        the lock times of seed 1.
-   * - Assertion across a reset of the partner
-     - ``a_row_partner_valid`` of ``yf_gang`` compares, while the pair is
-       locked, the row flags that arrive from the partner through two
-       registers with its own row flags of two cycles before. A reset of
-       the partner alone clears the partner's link from the next cycle,
-       and the pair can still be locked two cycles later, so the
-       assertion can fire when a row pair leaves the decoders in the cycle
-       of that reset. This was found by reading the source, and no run
-       has shown it. ``gang_reset_secondary`` resets the secondary alone
-       and passes.
+   * - Role swap of a formed pair
+     - When both instances of a formed pair change ``GANG.PRIMARY`` in the
+       same cycle, or one cycle apart, the pair breaks for one cycle of the
+       pair view, so the transmit direction stops for one cycle. The
+       encoders were not built for a stop shorter than two cycles, which
+       is why a ``GANG.ENABLE`` change stops for four. By reading the
+       source, the line then has a gap while the direction runs again,
+       which ``a_line_continuous`` of ``yf_txfrm`` would flag. No test
+       swaps both roles, and no run has shown it.
    * - Assertions across a reset in Verilator
      - Without the sampled reset in their antecedents,
        ``a_count_after_clear`` of ``yf_regs_count`` and ``a_event_wins``
