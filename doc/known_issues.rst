@@ -251,6 +251,15 @@ components were both decoded into other codewords.
      - ``rx_clean`` runs four frames, so its check that a host beat position
        keeps its latency from frame to frame sees 631 of the 999 positions
        twice. ``rx_latency`` checks every position.
+   * - CI run time
+     - ``bash .ci/run`` on a clean clone of ``2bd18c4`` with an empty
+       ``HOME`` took 2,939 s and 2,860 s on 8 cores, each with about
+       21,000 s of CPU time, over the aim of 30 minutes. On the same day
+       and machine ``56fef66`` took 2,845 s, where it had taken 1,309 s
+       when the times of ``dv/tests/README.rst`` section 7 were measured,
+       so the rise is the speed of the machine and not the work of the
+       run. The 2-core time was not measured at that speed, and it could
+       exceed the limit of 100 minutes.
    * - Braided rows in error without a flag
      - A wrong bit whose two components were both decoded into other
        codewords leaves without a flag (interface section 9.5).
