@@ -57,7 +57,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # =============================================================================
 # Floorplan and placement
 # =============================================================================
-export CORE_UTILIZATION  ?= 50
+# Units whose pins need a larger die than their cells take a lower
+# utilisation from this table.
+PNR_UTILIZATION_yf_brd_win_stage4 = 16
+PNR_UTILIZATION_yf_gang           = 35
+
+export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(DESIGN_NAME)),50)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
