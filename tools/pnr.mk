@@ -44,7 +44,13 @@ PNR_THREADS  ?= $(PNR_CORES)
 PNR_MEMORY   ?= 8589934592
 PNR_TIMEOUT  ?= 7200
 PNR_EQ_WALL  ?= 3600
-PNR_LIMIT     = prlimit --as=$(PNR_MEMORY) timeout $(PNR_TIMEOUT)
+
+# Units that need more address space than the default, for their layout or
+# their proof. make pnr runs one unit at a time.
+PNR_MEMORY_yf_stc_win_arrival := 15032385536
+
+PNR_UNIT_MEMORY = $(or $(PNR_MEMORY_$*),$(PNR_MEMORY))
+PNR_LIMIT       = prlimit --as=$(PNR_UNIT_MEMORY) timeout $(PNR_TIMEOUT)
 
 # The synthesis libraries and file list rules of synth.mk are shared.
 PNR_LIBS = $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(SYNTH_MACRO_LIBS)
@@ -143,7 +149,7 @@ pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	if (( unknown > 0 )); then \
 	  grep -E '^(x|z|undriven|full_case|parallel_case) ' $$dir/eq/in/findings.txt | head -5; \
 	  echo "pnr: the source of $* writes unknown values, so the proof takes them as don't care"; fi; \
-	( cd $$dir/eq && prlimit --as=$(PNR_MEMORY) $(PNR_EQ_TOOL) --config job.yaml > run.log 2>&1 ) || proof=$$?; \
+	( cd $$dir/eq && prlimit --as=$(PNR_UNIT_MEMORY) $(PNR_EQ_TOOL) --config job.yaml > run.log 2>&1 ) || proof=$$?; \
 	grep -E 'Verdict' $$dir/eq/run.log || tail -5 $$dir/eq/run.log; \
 	seconds=$$(( $$(date +%s) - $$(cat $$dir/start.txt) )); \
 	echo "pnr: $* signoff $$( (( signoff )) && echo FAILED || echo passed), proof exit $$proof, $$seconds s in all" \
