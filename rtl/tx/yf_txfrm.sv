@@ -84,31 +84,31 @@ module yf_txfrm
   // ===========================================================================
   // The mode and the gang setting change only while the direction is
   // stopped, and nothing uses them before the first word arrives, so
-  // registered copies keep the inputs off the wide choices.
+  // registered copies keep the inputs off the wide choices. The beat
+  // assembly works a cycle ahead of these copies and takes the inputs.
   mode_e                     mode_r;
   logic                      gang_r;
-  logic                      secondary_r;
   logic                      staircase;
+  logic                      staircase_nxt;
   logic  [      LEVEL_W-1:0] level_first;
   logic  [ BEAT_COUNT_W-1:0] last_beat;
   logic  [GROUP_COUNT_W-1:0] last_group;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r      <= MODE_BRAIDED;
-      gang_r      <= 1'b0;
-      secondary_r <= 1'b0;
+      mode_r <= MODE_BRAIDED;
+      gang_r <= 1'b0;
     end else begin
-      mode_r      <= i_mode;
-      gang_r      <= i_gang;
-      secondary_r <= i_gang && i_secondary;
+      mode_r <= i_mode;
+      gang_r <= i_gang;
     end
   end
 
-  assign staircase   = (mode_r == MODE_STAIRCASE);
-  assign level_first = staircase ? STC_LEVEL_FIRST : BRD_LEVEL_FIRST;
-  assign last_beat   = staircase ? STC_LAST_BEAT : BRD_LAST_BEAT;
-  assign last_group  = staircase ? STC_LAST_GROUP : BRD_LAST_GROUP;
+  assign staircase     = (mode_r == MODE_STAIRCASE);
+  assign staircase_nxt = (i_mode == MODE_STAIRCASE);
+  assign level_first   = staircase ? STC_LEVEL_FIRST : BRD_LEVEL_FIRST;
+  assign last_beat     = staircase ? STC_LAST_BEAT : BRD_LAST_BEAT;
+  assign last_group    = staircase ? STC_LAST_GROUP : BRD_LAST_GROUP;
 
   // ===========================================================================
   // Buffer control
@@ -226,19 +226,29 @@ module yf_txfrm
   // Gang frame counter
   // ===========================================================================
   logic [GANG_COUNT_W-1:0] frame_count_r;
+  logic [GANG_COUNT_W-1:0] frame_count_nxt;
+
+  always_comb begin
+    frame_count_nxt = frame_count_r;
+    if (!i_run) begin
+      frame_count_nxt = '0;
+    end else if (emit_r && last_beat_r) begin
+      frame_count_nxt = frame_count_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n) begin
       frame_count_r <= '0;
-    end else if (emit_r && last_beat_r) begin
-      frame_count_r <= frame_count_r + 1'b1;
+    end else begin
+      frame_count_r <= frame_count_nxt;
     end
   end
 
   // ===========================================================================
   // Lane buffers
   // ===========================================================================
-  logic             [BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_bits;
+  logic             [BRD_LANES-1:0][LANE_BEAT_W-1:0] lane_bits_nxt;
   brd_coded_group_t                                  lane_write;
 
   // staircase word units alternate between the lanes
@@ -252,9 +262,9 @@ module yf_txfrm
     end
   end
 
-  // The lanes follow the read pointer without the stop, which keeps the run
-  // input off their pointer copies. After a stop their copies are wrong for
-  // one cycle, in which nothing is emitted.
+  // The lanes read at the pointer of the next cycle without the stop, which
+  // keeps the run input off their selects. After a stop that read is wrong
+  // for one cycle, in which nothing is emitted.
 
   for (genvar lane = 0; lane < BRD_LANES; lane++) begin : g_lane
     yf_txfrm_lane #(
@@ -269,7 +279,7 @@ module yf_txfrm
         .i_write_data     (lane_write[lane]),
         .i_read_slot_nxt  (read_pointer_step[POINTER_W-1:OFFSET_W]),
         .i_read_offset_nxt(read_pointer_step[OFFSET_W-1:0]),
-        .o_read_data      (lane_bits[lane])
+        .o_read_data_nxt  (lane_bits_nxt[lane])
     );
   end
 
@@ -291,7 +301,8 @@ module yf_txfrm
   // ===========================================================================
   // Beat assembly
   // ===========================================================================
-  logic  [DATA_PER_BEAT-1:0] data_bits;
+  logic  [DATA_PER_BEAT-1:0] data_nxt;
+  logic  [DATA_PER_BEAT-1:0] data_r;
   logic  [DATA_PER_BEAT-1:0] brd_bits;
   logic  [DATA_PER_BEAT-1:0] stc_bits;
   logic  [        FAW_W-1:0] faw;
@@ -300,31 +311,39 @@ module yf_txfrm
 
   // In a gang the secondary sends the complement FAW and every braided pad
   // carries the frame counter, repeated.
-  assign faw = secondary_r ? FAW_SECONDARY : FAW;
-  assign pad = gang_r ? {GANG_COUNT_COPIES{frame_count_r}} : '0;
+  assign faw = (i_gang && i_secondary) ? FAW_SECONDARY : FAW;
+  assign pad = i_gang ? {GANG_COUNT_COPIES{frame_count_nxt}} : '0;
 
   // Braided lanes swap on odd bit pairs, so each lane gets half of the sign
   // bits. Staircase FEC data follows the FAW directly.
   always_comb begin
     for (int d = 0; d < DATA_PER_BEAT; d++) begin
-      brd_bits[d] = lane_bits[(d^(d/2))%2][d/2];
-      stc_bits[d] = lane_bits[(d/UNIT_W)%BRD_LANES][UNIT_W*(d/STC_UNIT_W)+d%UNIT_W];
+      brd_bits[d] = lane_bits_nxt[(d^(d/2))%2][d/2];
+      stc_bits[d] = lane_bits_nxt[(d/UNIT_W)%BRD_LANES][UNIT_W*(d/STC_UNIT_W)+d%UNIT_W];
     end
 
-    if (first_beat_r) begin
+    if (first_beat_nxt) begin
       brd_bits[FAW_W-1:0]             = faw;
       brd_bits[FEC_FIRST_BIT-1:FAW_W] = pad;
       for (int f = 0; f < BRD_FIRST_FEC_W; f++) begin
-        brd_bits[FEC_FIRST_BIT+f] = lane_bits[(f^(f/2))%2][f/2];
+        brd_bits[FEC_FIRST_BIT+f] = lane_bits_nxt[(f^(f/2))%2][f/2];
       end
 
       stc_bits[FAW_W-1:0] = faw;
       for (int f = 0; f < STC_FIRST_FEC_W; f++) begin
-        stc_bits[FAW_W+f] = lane_bits[(f/UNIT_W)%BRD_LANES][UNIT_W*(f/STC_UNIT_W)+f%UNIT_W];
+        stc_bits[FAW_W+f] = lane_bits_nxt[(f/UNIT_W)%BRD_LANES][UNIT_W*(f/STC_UNIT_W)+f%UNIT_W];
       end
     end
 
-    data_bits = staircase ? stc_bits : brd_bits;
+    data_nxt = staircase_nxt ? stc_bits : brd_bits;
+  end
+
+  // The data of a beat is assembled in the cycle before and leaves from a
+  // register, because an output has too little of the period left for the
+  // ring read and the lane exchange. It is not reset, as it is sent only in
+  // beats that follow a cycle out of reset.
+  always_ff @(posedge i_clk) begin
+    data_r <= data_nxt;
   end
 
   // data positions and pilot symbols
@@ -332,7 +351,7 @@ module yf_txfrm
     line_bits = '0;
 
     for (int d = 0; d < DATA_PER_BEAT; d++) begin
-      line_bits[LINE_QUARTER_W*(d/DATA_PER_QUARTER)+SYMBOL_W+(d%DATA_PER_QUARTER)] = data_bits[d];
+      line_bits[LINE_QUARTER_W*(d/DATA_PER_QUARTER)+SYMBOL_W+(d%DATA_PER_QUARTER)] = data_r[d];
     end
 
     for (int q = 0; q < PILOTS_PER_BEAT; q++) begin
@@ -478,17 +497,17 @@ module yf_txfrm
     i_run && emit_r && first_beat_r |-> read_pointer_r[OFFSET_W-1:0] == '0)
   else $error("yf_txfrm: frame does not start on a group boundary");
 
-  // lane copies of the read pointer
+  // lane read pointer of the next beat
   for (genvar lane = 0; lane < BRD_LANES; lane++) begin : g_lane_check
     localparam int unsigned FINE_W = OFFSET_W / 2;
 
     a_lane_pointer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        emit_r |-> g_lane[lane].u_lane.read_select_r[0] ==
-        SLOTS'(1) << read_pointer_r[POINTER_W-1:OFFSET_W]
-        && g_lane[lane].u_lane.coarse_select_r[0] ==
-        (2 ** (OFFSET_W - FINE_W))'(1) << read_pointer_r[OFFSET_W-1:FINE_W]
-        && g_lane[lane].u_lane.fine_select_r[0] == (2 ** FINE_W)'(1) << read_pointer_r[FINE_W-1:0])
+        emit_nxt |-> g_lane[lane].u_lane.read_select ==
+        SLOTS'(1) << read_pointer_nxt[POINTER_W-1:OFFSET_W]
+        && g_lane[lane].u_lane.coarse_select ==
+        (2 ** (OFFSET_W - FINE_W))'(1) << read_pointer_nxt[OFFSET_W-1:FINE_W]
+        && g_lane[lane].u_lane.fine_select == (2 ** FINE_W)'(1) << read_pointer_nxt[FINE_W-1:0])
     else $error("yf_txfrm: lane %0d read pointer differs from the framer", lane);
   end
 

@@ -18,13 +18,11 @@ module yf_txfrm_lane
     input  logic [BRD_GROUP_CODED_W-1:0] i_write_data,
     input  logic [           SLOT_W-1:0] i_read_slot_nxt,
     input  logic [         OFFSET_W-1:0] i_read_offset_nxt,
-    output logic [           READ_W-1:0] o_read_data
+    output logic [           READ_W-1:0] o_read_data_nxt
 );
 
   localparam int unsigned GROUP_W = BRD_GROUP_CODED_W;
   localparam int unsigned WINDOW_W = 2 * GROUP_W;
-  localparam int unsigned COPIES = 4;
-  localparam int unsigned COPY_W = WINDOW_W / COPIES;
   localparam int unsigned FINE_W = OFFSET_W / 2;
   localparam int unsigned COARSE_W = OFFSET_W - FINE_W;
   localparam int unsigned FINE_STEPS = 2 ** FINE_W;
@@ -34,40 +32,40 @@ module yf_txfrm_lane
   // ===========================================================================
   // Ring
   // ===========================================================================
-  logic [GROUP_W-1:0] ring_r[SLOTS];
+  // The window is read from the ring as it stands after this cycle's write,
+  // so that a group written now can leave in the next beat.
+  logic [GROUP_W-1:0] ring_r  [SLOTS];
+  logic [GROUP_W-1:0] ring_nxt[SLOTS];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      ring_nxt[slot] = ring_r[slot];
+      if (i_write && i_write_slot == SLOT_W'(slot)) begin
+        ring_nxt[slot] = i_write_data;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (i_write) begin
-      ring_r[i_write_slot] <= i_write_data;
-    end
+    ring_r <= ring_nxt;
   end
 
   // ===========================================================================
   // Read pointer
   // ===========================================================================
-  // The read pointer is kept here in copies, each with the slot and the two
-  // digits of the offset one-hot, and every copy selects and shifts one span
-  // of the window. The pointer reaches every bit of the window, which is too
-  // large a load for one register.
-  logic [  COPIES-1:0][       SLOTS-1:0] read_select_r;
-  logic [  COPIES-1:0][COARSE_STEPS-1:0] coarse_select_r;
-  logic [  COPIES-1:0][  FINE_STEPS-1:0] fine_select_r;
-  logic [  FINE_W-1:0]                   fine_offset;
-  logic [COARSE_W-1:0]                   coarse_offset;
+  // The slot and the two digits of the offset are decoded one-hot, and each
+  // selects its own stage of the window.
+  logic [       SLOTS-1:0] read_select;
+  logic [COARSE_STEPS-1:0] coarse_select;
+  logic [  FINE_STEPS-1:0] fine_select;
+  logic [      FINE_W-1:0] fine_offset;
+  logic [    COARSE_W-1:0] coarse_offset;
 
   assign {coarse_offset, fine_offset} = i_read_offset_nxt;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_select_r   <= {COPIES{SLOTS'(1)}};
-      coarse_select_r <= {COPIES{COARSE_STEPS'(1)}};
-      fine_select_r   <= {COPIES{FINE_STEPS'(1)}};
-    end else begin
-      read_select_r   <= {COPIES{SLOTS'(1) << i_read_slot_nxt}};
-      coarse_select_r <= {COPIES{COARSE_STEPS'(1) << coarse_offset}};
-      fine_select_r   <= {COPIES{FINE_STEPS'(1) << fine_offset}};
-    end
-  end
+  assign read_select   = SLOTS'(1) << i_read_slot_nxt;
+  assign coarse_select = COARSE_STEPS'(1) << coarse_offset;
+  assign fine_select   = FINE_STEPS'(1) << fine_offset;
 
   // ===========================================================================
   // Beat window
@@ -81,7 +79,7 @@ module yf_txfrm_lane
     window = '0;
     for (int b = 0; b < WINDOW_W; b++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        window[b] |= read_select_r[b/COPY_W][slot] & ring_r[(slot+b/GROUP_W)%SLOTS][b%GROUP_W];
+        window[b] |= read_select[slot] & ring_nxt[(slot+b/GROUP_W)%SLOTS][b%GROUP_W];
       end
     end
   end
@@ -92,7 +90,7 @@ module yf_txfrm_lane
     for (int b = 0; b < WINDOW_W; b++) begin
       for (int step = 0; step < COARSE_STEPS; step++) begin
         if (b + step * COARSE_UNIT_W < WINDOW_W) begin
-          coarse[b] |= coarse_select_r[b/COPY_W][step] & window[b+step*COARSE_UNIT_W];
+          coarse[b] |= coarse_select[step] & window[b+step*COARSE_UNIT_W];
         end
       end
     end
@@ -103,13 +101,13 @@ module yf_txfrm_lane
     for (int b = 0; b < WINDOW_W; b++) begin
       for (int step = 0; step < FINE_STEPS; step++) begin
         if (b + step * UNIT_W < WINDOW_W) begin
-          shifted[b] |= fine_select_r[b/COPY_W][step] & coarse[b+step*UNIT_W];
+          shifted[b] |= fine_select[step] & coarse[b+step*UNIT_W];
         end
       end
     end
   end
 
-  assign o_read_data = shifted[READ_W-1:0];
+  assign o_read_data_nxt = shifted[READ_W-1:0];
 
   // ===========================================================================
   // Assertions
@@ -137,18 +135,6 @@ module yf_txfrm_lane
   ))
   else $error("yf_txfrm_lane: unknown read pointer");
 
-  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
-    a_read_copy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
-        read_select_r[copy]
-    ) && $onehot(
-        coarse_select_r[copy]
-    ) && $onehot(
-        fine_select_r[copy]
-    ) && read_select_r[copy] == read_select_r[0] && coarse_select_r[copy] == coarse_select_r[0] &&
-        fine_select_r[copy] == fine_select_r[0])
-    else $error("yf_txfrm_lane: read pointer copies disagree or are not one-hot");
-  end
 `endif
 
 endmodule
