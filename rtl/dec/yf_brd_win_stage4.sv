@@ -35,6 +35,10 @@ module yf_brd_win_stage4
 
   localparam int unsigned SUM_W = LLR_W + 2;
 
+  logic load;
+
+  assign load = i_beat && i_trip[WIN_LOAD];
+
   // ===========================================================================
   // Conversion inputs of columns 0 to 2
   // ===========================================================================
@@ -43,35 +47,98 @@ module yf_brd_win_stage4
   ext_block_t [WIN_FIRST_H_COLUMN-1:0] front_ext_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_beat && i_trip[WIN_LOAD]) begin
+    if (load) begin
       llr_r       <= i_llr;
       back_ext_r  <= i_back_ext;
       front_ext_r <= i_front_ext;
     end
   end
 
-  // H entries of the decode, loaded with the input registers in the beat
-  // after the read, so that the next decode cannot move them before batch 3
-  logic [BRD_COLUMNS-1:WIN_FIRST_H_COLUMN][WIN_ADDR_W-1:0] decision_addr_r;
+  // ===========================================================================
+  // H select
+  // ===========================================================================
+  // Columns 4 to 7 read their H entry at the load and hold it for the four
+  // batches, so that no address decode lies in front of the engine words.
+  // Their entries are written at least seven slots ahead and not again until
+  // after batch 3. Column 3 keeps a live read in the batch beats, because its
+  // entry is written at the same edge as the load when five 4-beat slots
+  // follow the stage 3 decode.
+  localparam int unsigned FIRST_HELD_COLUMN = WIN_FIRST_H_COLUMN + 1;
 
-  always_ff @(posedge i_clk) begin
-    if (i_beat && i_trip[WIN_LOAD]) begin
-      for (int unsigned c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin
-        decision_addr_r[c] <= i_decision_pos[c].addr;
-      end
-    end
-  end
-
-  // H select of each column
   bit_block_t [BRD_COLUMNS-1:WIN_FIRST_H_COLUMN] decision_back;
 
   for (genvar c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin : g_decision
     localparam int unsigned ROWS = decision_rows(c);
 
     bit_block_t [ROWS-1:0] column;
+    logic       [ROWS-1:0] row_hit;
 
-    assign column           = i_decision[decision_base(c)+:ROWS];
-    assign decision_back[c] = column[decision_addr_r[c]];
+    assign column = i_decision[decision_base(c)+:ROWS];
+
+    always_comb begin
+      for (int unsigned k = 0; k < ROWS; k++) begin
+        row_hit[k] = (i_decision_pos[c].addr == WIN_ADDR_W'(k));
+      end
+    end
+
+    if (c < FIRST_HELD_COLUMN) begin : g_live
+      logic [ROWS-1:0] row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (load) begin
+          row_r <= row_hit;
+        end
+      end
+
+      always_comb begin
+        decision_back[c] = '0;
+        for (int unsigned k = 0; k < ROWS; k++) begin
+          decision_back[c] |= {WIN_BLOCK{row_r[k]}} & column[k];
+        end
+      end
+    end else begin : g_held
+      bit_block_t entry;
+      bit_block_t entry_r;
+
+      always_comb begin
+        entry = '0;
+        for (int unsigned k = 0; k < ROWS; k++) begin
+          entry |= {WIN_BLOCK{row_hit[k]}} & column[k];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (load) begin
+          entry_r <= entry;
+        end
+      end
+
+      assign decision_back[c] = entry_r;
+
+      // held entry against H in every batch beat
+`ifndef SYNTHESIS
+      logic       [ROWS-1:0] check_row_r;
+      bit_block_t            current;
+
+      always_ff @(posedge i_clk) begin
+        if (load) begin
+          check_row_r <= row_hit;
+        end
+      end
+
+      always_comb begin
+        current = '0;
+        for (int unsigned k = 0; k < ROWS; k++) begin
+          current |= {WIN_BLOCK{check_row_r[k]}} & column[k];
+        end
+      end
+
+      a_held_entry :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_beat && i_trip[WIN_READ_TO_BATCH+:WIN_BATCHES] != '0) |-> entry_r == current)
+      else $error("yf_brd_win_stage4: H entry of column %0d changed before batch 3", c);
+`endif
+    end
   end
 
   // ===========================================================================
@@ -148,5 +215,9 @@ module yf_brd_win_stage4
   assign unused_trip_set = ^{
     i_trip_set[WIN_TRIP_W-1:WIN_HARD_DONE], i_trip_set[WIN_HARD_CAPTURE-1:0]
   };
+
+  // columns 0 to 2 have no H
+  logic unused_decision_pos;
+  assign unused_decision_pos = ^i_decision_pos[WIN_FIRST_H_COLUMN-1:0];
 
 endmodule
