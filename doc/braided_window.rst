@@ -335,8 +335,10 @@ wait in a staging register, and H is written at the end of beat 21 with the
 decisions of batch 3. Writing H per batch would overwrite an entry that
 stage 4 still reads at the frame boundary (for example row 229 in column 3,
 read by stage 4 in slot 289 until beat 1205 and overwritten by batch 0 of
-the stage 3 front decode of slot 286 at the end of beat 1204). Stage 4 takes
-H in its batch beats 2 to 5.
+the stage 3 front decode of slot 286 at the end of beat 1204). Stage 4
+captures the H entries of columns 4 to 7 with its input registers at the end
+of beat 1 and reads the entry of column 3 in its batch beats 2 to 5, because
+that entry can be written at the end of beat 1 itself.
 
 5.2 Registers outside the RAMs
 ------------------------------
@@ -349,8 +351,9 @@ Registers                            Size                     Bits
 Soft stage input, stage 1            16 L blocks, 8 BE        30,720
                                      blocks
 Soft stage input, stages 2 and 3     16 blocks, 2 fields      2 x 40,960
-Stage 4 input                        D front, L, BE, FE of    13,568
-                                     columns 0 to 2
+Stage 4 input                        D front, L, BE, FE of    14,592
+                                     columns 0 to 2, H of
+                                     columns 4 to 7
 Stage 5 input                        16 D blocks              4,096
 Soft results, stages 1 and 2         BE and FE blocks,        4 x 20,480
                                      two sets
@@ -476,9 +479,15 @@ of stage 3 and the FE that the slot rule shows. For ``C`` >= 3 that FE is the
 one that stage 3 front wrote in slot ``X + 61 - 2C``, and ``L`` and the BE
 have not changed since stage 3 front read them, so the decision that stage 3
 front places in H is the model's conversion. The H entry is written at the
-end of beat 21 counted from the start of slot ``X + 61 - 2C``, and it is read
-in beats 2 to 5 counted from the start of slot ``X + 60``, at least 5 slots
-(20 beats) later. For ``C`` <= 2 stage 4 reads L, BE and FE itself.
+end of beat 21 counted from the start of slot ``X + 61 - 2C``, and slot
+``X + 60`` starts at least ``8C - 4`` beats later (section 2.2). For ``C`` = 3
+the write can therefore fall at the end of beat 1 of slot ``X + 60``, and
+stage 4 reads the entry in beats 2 to 5. For ``C`` >= 4 the entry is written
+before slot ``X + 60`` starts, and stage 4 captures it with its input
+registers at the end of beat 1. The next write to the entry comes from the
+decode of slot ``X + 57``, no earlier than the end of beat 7 of slot
+``X + 60``, so batch 3 still sees the entry. For ``C`` <= 2 stage 4 reads L,
+BE and FE itself.
 
 7. Hard writes without a write mask
 ===================================
