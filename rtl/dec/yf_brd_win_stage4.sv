@@ -40,17 +40,33 @@ module yf_brd_win_stage4
   assign load = i_beat && i_trip[WIN_LOAD];
 
   // ===========================================================================
-  // Conversion inputs of columns 0 to 2
+  // Conversion of columns 0 to 2
   // ===========================================================================
-  llr_block_t [WIN_FIRST_H_COLUMN-1:0] llr_r;
-  ext_block_t [WIN_FIRST_H_COLUMN-1:0] back_ext_r;
-  ext_block_t [WIN_FIRST_H_COLUMN-1:0] front_ext_r;
+  // The decisions are formed ahead of the input registers, so that only the
+  // transpose lies between a register and the engine words.
+  bit_block_t [WIN_FIRST_H_COLUMN-1:0] converted;
+  bit_block_t [WIN_FIRST_H_COLUMN-1:0] converted_r;
+  bit_block_t [WIN_FIRST_H_COLUMN-1:0] sign_r;
+
+  always_comb begin
+    for (int unsigned c = 0; c < WIN_FIRST_H_COLUMN; c++) begin
+      for (int unsigned p = 0; p < WIN_BLOCK; p++) begin
+        logic signed [SUM_W-1:0] total;
+        total = SUM_W'($signed(i_llr[c][p])) + SUM_W'($signed(i_back_ext[c][p])) +
+            SUM_W'($signed(i_front_ext[c][p]));
+        converted[c][p] = total[SUM_W-1];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      llr_r       <= i_llr;
-      back_ext_r  <= i_back_ext;
-      front_ext_r <= i_front_ext;
+      converted_r <= converted;
+      for (int unsigned c = 0; c < WIN_FIRST_H_COLUMN; c++) begin
+        for (int unsigned p = 0; p < WIN_BLOCK; p++) begin
+          sign_r[c][p] <= i_llr[c][p][LLR_W-1];
+        end
+      end
     end
   end
 
@@ -150,13 +166,8 @@ module yf_brd_win_stage4
     back         = '0;
     o_sign_write = '0;
     for (int unsigned c = 0; c < WIN_FIRST_H_COLUMN; c++) begin
-      for (int unsigned p = 0; p < WIN_BLOCK; p++) begin
-        logic signed [SUM_W-1:0] total;
-        total = SUM_W'($signed(llr_r[c][p])) + SUM_W'($signed(back_ext_r[c][p])) +
-            SUM_W'($signed(front_ext_r[c][p]));
-        back[c][p] = total[SUM_W-1];
-        o_sign_write[c][p] = llr_r[c][p][LLR_W-1];
-      end
+      back[c]         = converted_r[c];
+      o_sign_write[c] = sign_r[c];
     end
     for (int unsigned c = WIN_FIRST_H_COLUMN; c < BRD_COLUMNS; c++) begin
       back[c] = decision_back[c];
