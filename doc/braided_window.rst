@@ -279,7 +279,9 @@ and FE before they would land.
 A stage reads all its blocks in one beat ``r`` of the slot, as given in
 section 4.1. The macro output arrives about 218 ps into beat
 ``r + 1`` and drives only its bank select and the stage's input registers,
-which capture the block at the end of beat ``r + 1``. Each stage presents
+which capture the block at the end of beat ``r + 1``. Stage 4 forms the
+decisions of columns 0 to 2 from L, BE and FE ahead of its input registers,
+so for those columns the sum also lies on that path. Each stage presents
 its components to its four engines per lane in four batches of four, one
 component per engine and beat. Batch ``k`` is selected from the input
 registers in beat ``r + 2 + k`` and enters the engine's first register at
@@ -351,7 +353,8 @@ Registers                            Size                     Bits
 Soft stage input, stage 1            16 L blocks, 8 BE        30,720
                                      blocks
 Soft stage input, stages 2 and 3     16 blocks, 2 fields      2 x 40,960
-Stage 4 input                        D front, L, BE, FE of    14,592
+Stage 4 input                        D front, decisions and   4,608
+                                     channel signs of
                                      columns 0 to 2, H of
                                      columns 4 to 7
 Stage 5 input                        16 D blocks              4,096
