@@ -725,8 +725,9 @@ shorten the L, FE, D, G and H rings, drop either merge, give stage 5 back one
 merge register, read the column 3 FE of stage 3 back from its bank, give
 stage 1 one result set, present batch 0 one beat early or one beat late,
 swap the stage 2 front and stage 4 BE reads, keep two arrival rows, write H
-per batch, write the channel signs one slot late, widen either visibility,
-and read egress one slot early.
+per batch, capture the H entry of column 3 with the stage 4 input registers,
+write the channel signs one slot late, widen either visibility, and read
+egress one slot early.
 
 The checker does not model data values, engine contents, the second lane
 (which has the same schedule), cycles between beats, the ingress and egress

@@ -125,6 +125,7 @@ class Schedule:
     merge_registers: tuple = (1, 2)
     arrival_rows: int = 3
     decision_per_batch: bool = False
+    held_decisions: tuple = (4, 5, 6, 7)
 
     # lookups built once per schedule
     @functools.cached_property
@@ -329,9 +330,13 @@ def generate(schedule, epoch, frame_start, slots, cut_beat):
             if column in HIGH and slot - 60 >= 0:
                 row = slot - 60
                 first = start + schedule.batch_beat(4, 0)
-                add("H", first, row, column, False, "s4b", slot)
-                add("H", start + schedule.batch_beat(4, schedule.batches - 1), row, column,
-                    False, "s4b", slot, virtual=True)
+                if column in schedule.held_decisions:
+                    # captured with the input registers at the end of the beat after the read
+                    add("H", start + schedule.last_read(4) + 1, row, column, False, "s4b", slot)
+                else:
+                    add("H", first, row, column, False, "s4b", slot)
+                    add("H", start + schedule.batch_beat(4, schedule.batches - 1), row, column,
+                        False, "s4b", slot, virtual=True)
                 for array in SOFT:
                     add(array, first, row, column, False, "s4b", slot, virtual=True)
 
@@ -980,6 +985,7 @@ def mutants():
                              ("s4b", "BE"), (1, LOW))),
         "two arrival row buffers": dict(arrival_rows=2),
         "decisions written to H per batch": dict(decision_per_batch=True),
+        "column 3 decisions captured with the input registers": dict(held_decisions=HIGH),
         "hard visibility of 4 slots": dict(hard_visible=4),
         "soft visibility of 6 slots": dict(soft_visible=6),
         "egress one slot early": dict(egress_slots=103),
