@@ -24,13 +24,10 @@ module yf_bch_hd_stc #(
   localparam int unsigned CORE_LATENCY = 4;
   localparam int unsigned LATENCY = CORE_LATENCY + 2;
 
-  localparam int unsigned LOCATORS = 3;
-
   typedef logic [M-1:0][N-1:0] syndrome_mask_t;
-  typedef logic [N-1:0][M-1:0] locator_table_t;
 
   // ===========================================================================
-  // Syndrome masks and bit locators
+  // Syndrome masks and parity bits
   // ===========================================================================
   // bit k adds alpha^(power*(N-1-k)) to the syndrome
   function automatic syndrome_mask_t syndrome_masks(int unsigned power);
@@ -49,16 +46,6 @@ module yf_bch_hd_stc #(
     return masks;
   endfunction
 
-  function automatic locator_table_t bit_locators();
-    locator_table_t locators;
-    gf_t            term = gf_t'(1);
-    for (int k = N - 1; k >= 0; k--) begin
-      locators[k] = term[M-1:0];
-      term = gf_times_alpha(term, M, gf_poly_t'(POLY));
-    end
-    return locators;
-  endfunction
-
   function automatic logic [N-1:0] even_bits();
     logic [N-1:0] mask = '0;
     for (int unsigned k = 0; k < N; k += 2) begin
@@ -70,7 +57,6 @@ module yf_bch_hd_stc #(
   localparam syndrome_mask_t S1_MASKS = syndrome_masks(1);
   localparam syndrome_mask_t S3_MASKS = syndrome_masks(3);
   localparam syndrome_mask_t S5_MASKS = syndrome_masks(5);
-  localparam locator_table_t BIT_LOCATORS = bit_locators();
   localparam logic [N-1:0] EVEN_BITS = even_bits();
 
   // ===========================================================================
@@ -165,12 +151,13 @@ module yf_bch_hd_stc #(
   // ===========================================================================
   // Locator solver
   // ===========================================================================
-  logic                       core_valid;
-  logic                       core_fail;
-  logic [         1:0]        core_count;
-  logic [LOCATORS-1:0]        core_loc_valid;
-  logic [LOCATORS-1:0][M-1:0] core_locator;
+  logic         core_valid;
+  logic         core_fail;
+  logic [  1:0] core_count;
+  logic [N-1:0] core_mask;
 
+  // The locators themselves serve the proofs and assertions of the solver.
+  /* verilator lint_off PINCONNECTEMPTY */
   yf_bch_hd_t3 #(
       .M   (M),
       .POLY(POLY),
@@ -188,31 +175,21 @@ module yf_bch_hd_stc #(
       .o_valid      (core_valid),
       .o_fail       (core_fail),
       .o_count      (core_count),
-      .o_loc_valid  (core_loc_valid),
-      .o_locator    (core_locator)
+      .o_loc_valid  (),
+      .o_locator    (),
+      .o_mask       (core_mask)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
-  // Position decode and correction
+  // Correction
   // ===========================================================================
   // The outputs are left without a register, whose place is the input
-  // register above. The user captures them in the cycle of o_valid.
-  logic [N-1:0] mask_nxt;
-
-  always_comb begin
-    mask_nxt = '0;
-    for (int unsigned k = 0; k < N; k++) begin
-      for (int unsigned i = 0; i < LOCATORS; i++) begin
-        if (core_loc_valid[i] && core_locator[i] == BIT_LOCATORS[k]) begin
-          mask_nxt[k] = 1'b1;
-        end
-      end
-    end
-  end
-
+  // register above. The user captures them in the cycle of o_valid. The
+  // solver registers the flip mask, so only one XOR lies behind a register.
   assign o_valid        = core_valid;
-  assign o_word         = delay_word_r[DELAY] ^ mask_nxt;
-  assign o_correct_mask = mask_nxt;
+  assign o_word         = delay_word_r[DELAY] ^ core_mask;
+  assign o_correct_mask = core_mask;
   assign o_fail         = core_fail;
   assign o_count        = core_count;
 

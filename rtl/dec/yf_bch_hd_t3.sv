@@ -20,7 +20,8 @@ module yf_bch_hd_t3 #(
     output logic                o_fail,
     output logic [  1:0]        o_count,
     output logic [  2:0]        o_loc_valid,
-    output logic [  2:0][M-1:0] o_locator
+    output logic [  2:0][M-1:0] o_locator,
+    output logic [N-1:0]        o_mask
 );
 
   import yf_gf_pkg::*;
@@ -424,11 +425,28 @@ module yf_bch_hd_t3 #(
     end
   end
 
+  // Bit k of the word has the locator alpha^(N-1-k). The mask is decoded
+  // here, ahead of the output register, so that the user applies it to its
+  // word through one XOR.
+  logic [N-1:0] mask_nxt;
+
+  always_comb begin
+    mask_nxt = '0;
+    for (int unsigned k = 0; k < N; k++) begin
+      for (int unsigned i = 0; i < LOCATORS; i++) begin
+        if (loc_valid_nxt[i] && locator_nxt[i] == EXP[N-1-k]) begin
+          mask_nxt[k] = 1'b1;
+        end
+      end
+    end
+  end
+
   logic                       out_valid_r;
   logic                       out_fail_r;
   logic [         1:0]        out_count_r;
   logic [LOCATORS-1:0]        out_loc_valid_r;
   logic [LOCATORS-1:0][M-1:0] out_locator_r;
+  logic [         N-1:0]        out_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -444,6 +462,7 @@ module yf_bch_hd_t3 #(
       out_count_r     <= count_nxt;
       out_loc_valid_r <= loc_valid_nxt;
       out_locator_r   <= locator_nxt;
+      out_mask_r      <= mask_nxt;
     end
   end
 
@@ -452,6 +471,7 @@ module yf_bch_hd_t3 #(
   assign o_count     = out_count_r;
   assign o_loc_valid = out_loc_valid_r;
   assign o_locator   = out_locator_r;
+  assign o_mask      = out_mask_r;
 
   // ===========================================================================
   // Assertions
@@ -500,6 +520,24 @@ module yf_bch_hd_t3 #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(o_valid && o_fail) || (o_loc_valid == '0 && o_count == 2'd0))
   else $error("yf_bch_hd_t3: correction on a failed word");
+
+  // expected mask, decoded from the registered locators
+  logic [N-1:0] check_mask;
+
+  always_comb begin
+    check_mask = '0;
+    for (int unsigned k = 0; k < N; k++) begin
+      for (int unsigned i = 0; i < LOCATORS; i++) begin
+        if (o_loc_valid[i] && o_locator[i] == EXP[N-1-k]) begin
+          check_mask[k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_mask_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid || o_mask == check_mask)
+  else $error("yf_bch_hd_t3: flip mask differs from the locators");
 
   a_locators_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid
