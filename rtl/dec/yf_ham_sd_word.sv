@@ -328,49 +328,45 @@ module yf_ham_sd_word
     end
   end
 
-  // a fail leaves the hard decision, so no flip at all
-  logic                        select_fail_r;
-  ham_pattern_t                select_pattern_r;
-  logic                        select_toggle_r;
-  ham_pos_t                    select_toggle_position_r;
-  ham_pos_t     [HAM_LRPS-1:0] select_position_r;
-  logic         [   HAM_N-1:0] select_hard_r;
-
-  always_ff @(posedge stage_clk[5]) begin
-    select_fail_r            <= select_fail_nxt;
-    select_pattern_r         <= select_pattern_nxt;
-    select_toggle_r          <= select_toggle_nxt;
-    select_toggle_position_r <= select_toggle_position_nxt;
-    select_position_r        <= metric_position_r;
-    select_hard_r            <= metric_hard_r;
-  end
-
-  // ===========================================================================
-  // Flip decode
-  // ===========================================================================
-  // The outputs are left without a register, whose place is the input
-  // register of stage 1. The user captures them in the cycle of o_valid.
-  logic [HAM_N-1:0] flip;
+  // The flips are decoded ahead of the stage register, so that the outputs
+  // leave registers with no logic behind them. A fail leaves the hard
+  // decision, because no pattern wins and nothing is flipped.
+  logic [HAM_N-1:0] flip_nxt;
 
   always_comb begin
     for (int b = 0; b < HAM_N; b++) begin
-      flip[b] = select_toggle_r && select_toggle_position_r == ham_pos_t'(b);
+      flip_nxt[b] = select_toggle_nxt && select_toggle_position_nxt == ham_pos_t'(b);
       for (int i = 0; i < HAM_LRPS; i++) begin
-        if (select_pattern_r[i] && select_position_r[i] == ham_pos_t'(b)) begin
-          flip[b] = !flip[b];
+        if (select_pattern_nxt[i] && metric_position_r[i] == ham_pos_t'(b)) begin
+          flip_nxt[b] = !flip_nxt[b];
         end
       end
     end
   end
 
+  logic             select_fail_r;
+  logic [HAM_N-1:0] select_word_r;
+
+  always_ff @(posedge stage_clk[5]) begin
+    select_fail_r <= select_fail_nxt;
+    select_word_r <= metric_hard_r ^ flip_nxt;
+  end
+
   assign o_valid = valid_r[LATENCY-1];
-  assign o_word  = select_hard_r ^ flip;
+  assign o_word  = select_word_r;
   assign o_fail  = select_fail_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // hard decision of the word at the output
+  logic [HAM_N-1:0] check_hard_r;
+
+  always_ff @(posedge stage_clk[5]) begin
+    check_hard_r <= metric_hard_r;
+  end
+
   ham_syndrome_t out_syndrome;
 
   always_comb begin
@@ -412,7 +408,7 @@ module yf_ham_sd_word
 
   a_fail_unchanged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(o_valid && o_fail) || o_word == select_hard_r)
+      !(o_valid && o_fail) || o_word == check_hard_r)
   else $error("yf_ham_sd_word: failed word differs from the hard decision");
 
 `ifndef FORMAL
