@@ -102,8 +102,10 @@ whether its bit ``k`` is even, for the parity rule.
 ------------------------
 
 The stages are given in the following table. The latency is 6 enabled
-cycles (``LATENCY`` in ``yf_bch_hd_stc``), and the outputs are driven from
-the last register through the position decode without a further register.
+cycles (``LATENCY`` in ``yf_bch_hd_stc``). The solver decodes the locators
+into the correction mask ahead of its last register, so ``o_word`` is driven
+from that register and the word delay through one XOR, and the other
+outputs are driven from registers alone.
 
 =====  ===================================================================
 Stage  Work
@@ -113,8 +115,9 @@ Stage  Work
 3      ``S1^3``, ``S1^5``, ``D`` and ``A``
 4      tables of ``A^(-3/2)``, ``D^(-1/2)`` and the cube root of ``D``
 5      ``c``, ``lambda`` and the table of the roots of ``Z^3 + Z + c``
-6      locators ``X``, their position and parity tables, decision
-out    position decode and correction
+6      locators ``X``, their position and parity tables, decision,
+       correction mask
+out    correction of the word
 =====  ===================================================================
 
 2.5 Ports
@@ -172,8 +175,8 @@ decoder knows nothing of the frame.
 ------------------------
 
 The stages are given in the following table. The latency is 6 enabled
-cycles (``LATENCY`` in ``yf_ham_sd``), and the outputs are driven from the
-last register through the flip decode without a further register.
+cycles (``LATENCY`` in ``yf_ham_sd``). The flips are decoded and applied
+ahead of the last register, so the outputs are driven from registers alone.
 
 =====  ===================================================================
 Stage  Work
@@ -183,8 +186,7 @@ Stage  Work
 3      four least reliable positions of each half
 4      ``L0`` to ``L3``, pattern syndromes and flip metrics
 5      candidate bit ``j`` and metric of every pattern
-6      smallest metric
-out    flip decode
+6      smallest metric, flip decode and decided word
 =====  ===================================================================
 
 3.3 Ports
