@@ -446,7 +446,7 @@ module yf_bch_hd_t3 #(
   logic [         1:0]        out_count_r;
   logic [LOCATORS-1:0]        out_loc_valid_r;
   logic [LOCATORS-1:0][M-1:0] out_locator_r;
-  logic [         N-1:0]        out_mask_r;
+  logic [       N-1:0]        out_mask_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
