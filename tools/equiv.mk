@@ -269,20 +269,22 @@ equiv-parts: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 # one module of a unit by parts (EQUIV_PLANT_MODULE) is run again with its
 # job and reference, on a copy of its netlist in which the first cell of
 # EQUIV_PLANT_FROM is EQUIV_PLANT_TO. It passes only if that proof finds a
-# difference (exit 1).
+# difference (exit 1). EQUIV_PLANT_PROOF names the folder of another proof
+# with the same layout, such as that of a routed netlist.
 EQUIV_PLANT_MODULE ?=
 EQUIV_PLANT_FROM   ?= NAND2xp33_ASAP7_75t_R
 EQUIV_PLANT_TO     ?= AND2x2_ASAP7_75t_R
-EQUIV_PLANT_DIR     = $(EQUIV_PARTS_DIR)/planted/$(EQUIV_PLANT_MODULE)
+EQUIV_PLANT_PROOF  ?= $(EQUIV_PARTS_DIR)/proofs/$(EQUIV_PLANT_MODULE)
+EQUIV_PLANT_DIR    ?= $(EQUIV_PARTS_DIR)/planted/$(EQUIV_PLANT_MODULE)
 
 equiv-planted:
-	@proof=$(EQUIV_PARTS_DIR)/proofs/$(EQUIV_PLANT_MODULE); \
-	for file in $$proof/job.yaml $$proof/in/net.v $$proof/in/ref.v; do \
+	@proof=$(EQUIV_PLANT_PROOF); \
+	for file in $$proof/job.yaml $$proof/in/net.v; do \
 	  test -f $$file || { echo "equiv: FAILED, missing $$file"; exit 1; }; done; \
 	rm -rf $(EQUIV_PLANT_DIR); mkdir -p $(EQUIV_PLANT_DIR); \
 	cp $$proof/job.yaml $(EQUIV_PLANT_DIR)/; cp -r $$proof/in $(EQUIV_PLANT_DIR)/in; \
 	awk -v from=$(EQUIV_PLANT_FROM) -v to=$(EQUIV_PLANT_TO) \
-	  '!done && $$1 == from && $$NF == "(" { sub(from, to); print "equiv: planted " $$2 > "/dev/stderr"; done = 1 } { print } \
+	  '!done && $$1 == from && NF >= 3 { sub(from, to); print "equiv: planted " $$2 > "/dev/stderr"; done = 1 } { print } \
 	   END { exit !done }' $$proof/in/net.v > $(EQUIV_PLANT_DIR)/in/net.v \
 	  || { echo "equiv: FAILED, no $(EQUIV_PLANT_FROM) in $(EQUIV_PLANT_MODULE)"; exit 1; }
 	@status=0; \

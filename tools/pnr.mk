@@ -49,6 +49,13 @@ PNR_EQ_WALL  ?= 3600
 # their proof. make pnr runs one unit at a time.
 PNR_MEMORY_yf_stc_win_arrival := 15032385536
 
+# Units whose flat proof gives no answer within the budget keep these modules
+# in synthesis, and the flow flattens them. Their proof then goes in two
+# steps, each module of the synthesized netlist against its source module
+# (equiv-parts of equiv.mk), and the routed netlist against the synthesized
+# one.
+PNR_KEEP_yf_rxfrm_corr := yf_rxfrm_corr_slice
+
 PNR_UNIT_MEMORY = $(or $(PNR_MEMORY_$*),$(PNR_MEMORY))
 PNR_LIMIT       = prlimit --as=$(PNR_UNIT_MEMORY) timeout $(PNR_TIMEOUT)
 
@@ -94,6 +101,7 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	@dir=$(PNR_BUILD)/$*; status=0; \
 	$(PNR_LIMIT) gatesyn --top $(PNR_MODULE) $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(PNR_LIBS)) \
 	  --sdc syn/yf_unit.sdc --same-polarity --reset $(SYNTH_RESET) --figures 'pin_trees $(SYNTH_PIN_TREES)' \
+	  $(addprefix --keep ,$(PNR_KEEP_$*)) $(if $(PNR_KEEP_$*),--keep-ports) \
 	  --threads $(PNR_THREADS) --stages $$dir/eq/in/stages -o $$dir/synth/$(PNR_MODULE).v -F $(PNR_FILES) \
 	  > $$dir/synth/synth.log 2>&1 || status=$$?; \
 	if (( status != 0 )) || grep -q '^ERROR' $$dir/synth/synth.log; then \
@@ -116,42 +124,99 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 # The sign-off report and the proof of a finished layout, also alone
 pnr-check-%: PNR_MODULE = $(firstword $(subst ., ,$*))
 pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
-	@dir=$(PNR_BUILD)/$*; signoff=0; proof=0; \
+	@dir=$(PNR_BUILD)/$*; signoff=0; \
 	python3 $(PNR_REPORT) --top $(PNR_MODULE) --run $$dir/flow \
 	  | tee $$dir/pnr_report.txt || signoff=1; \
-	gatesyn ref --top $(PNR_MODULE) $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(PNR_LIBS)) \
-	  -o $$dir/eq/in/ref.v --findings $$dir/eq/in/findings.txt -F $(PNR_FILES) \
-	  > $$dir/eq/ref.log 2>&1 || { tail -20 $$dir/eq/ref.log; echo "pnr: FAILED, reference of $*"; exit 1; }; \
-	if grep -q '^stop ' $$dir/eq/in/findings.txt; then \
-	  grep '^stop ' $$dir/eq/in/findings.txt; echo "pnr: FAILED, no reference of $*"; exit 1; fi; \
-	unknown=$$(grep -cE '^(x|z|undriven|full_case|parallel_case) ' $$dir/eq/in/findings.txt || true); \
-	netlist=$$(ls $$dir/flow/results/*/$(PNR_MODULE)/base/6_final.v); \
-	cp $$netlist $$dir/eq/in/net.v; \
-	gated=$$(grep -c '^ *ICG' $$dir/eq/in/net.v || true); \
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(PNR_MODULE)'"; \
-	  echo "verilog_design2_top: '$(PNR_MODULE)'"; \
-	  echo "liberty_files: [$$(for lib in $(abspath $(PNR_LIBS)); do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
-	  echo "mode: replace"; \
-	  if (( unknown > 0 )); then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
-	  echo "coarse_cells: true"; \
-	  echo "clock: ['i_clk']"; \
-	  echo "hints: ['in/stages']"; \
-	  if (( gated > 0 )); then echo "control_rule: off"; fi; \
-	  echo "threads: $(PNR_THREADS)"; \
-	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eqcheck.log'"; } > $$dir/eq/job.yaml; \
-	if (( gated > 0 )); then \
-	  echo "pnr: $* has $$gated clock gates, so the proof runs with control_rule off and checks no glitches or crossings"; fi; \
-	if (( unknown > 0 )); then \
-	  grep -E '^(x|z|undriven|full_case|parallel_case) ' $$dir/eq/in/findings.txt | head -5; \
-	  echo "pnr: the source of $* writes unknown values, so the proof takes them as don't care"; fi; \
-	( cd $$dir/eq && prlimit --as=$(PNR_UNIT_MEMORY) $(PNR_EQ_TOOL) --config job.yaml > run.log 2>&1 ) || proof=$$?; \
-	grep -E 'Verdict' $$dir/eq/run.log || tail -5 $$dir/eq/run.log; \
+	echo $$signoff > $$dir/signoff.txt; \
+	rm -f $$dir/eq/proof.txt $$dir/eq/proof_status.txt
+	@$(if $(PNR_KEEP_$*),$(PNR_PROOF_KEPT),$(PNR_PROOF_FLAT))
+	@dir=$(PNR_BUILD)/$*; signoff=$$(cat $$dir/signoff.txt); \
+	test -s $$dir/eq/proof_status.txt || { echo "pnr: FAILED, the proof of $* left no status"; exit 1; }; \
+	proof=$$(cat $$dir/eq/proof_status.txt); \
 	seconds=$$(( $$(date +%s) - $$(cat $$dir/start.txt) )); \
-	echo "pnr: $* signoff $$( (( signoff )) && echo FAILED || echo passed), proof exit $$proof, $$seconds s in all" \
+	echo "pnr: $* signoff $$( (( signoff )) && echo FAILED || echo passed), $$(cat $$dir/eq/proof.txt), $$seconds s in all" \
 	  | tee $$dir/result.txt; \
 	(( signoff == 0 && proof == 0 ))
+
+# =============================================================================
+# Proofs
+# =============================================================================
+# The routed netlist whole against a reference of the source, in which the
+# library cells (macros, clock gates) stay boxes, with the inner stages of
+# synthesis as hints
+define PNR_PROOF_FLAT
+dir=$(PNR_BUILD)/$*; proof=0; \
+gatesyn ref --top $(PNR_MODULE) $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(PNR_LIBS)) \
+  -o $$dir/eq/in/ref.v --findings $$dir/eq/in/findings.txt -F $(PNR_FILES) \
+  > $$dir/eq/ref.log 2>&1 || { tail -20 $$dir/eq/ref.log; echo "pnr: FAILED, reference of $*"; exit 1; }; \
+if grep -q '^stop ' $$dir/eq/in/findings.txt; then \
+  grep '^stop ' $$dir/eq/in/findings.txt; echo "pnr: FAILED, no reference of $*"; exit 1; fi; \
+unknown=$$(grep -cE '^(x|z|undriven|full_case|parallel_case) ' $$dir/eq/in/findings.txt || true); \
+netlist=$$(ls $$dir/flow/results/*/$(PNR_MODULE)/base/6_final.v); \
+cp $$netlist $$dir/eq/in/net.v; \
+gated=$$(grep -c '^ *ICG' $$dir/eq/in/net.v || true); \
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(PNR_MODULE)'"; \
+  echo "verilog_design2_top: '$(PNR_MODULE)'"; \
+  echo "liberty_files: [$$(for lib in $(abspath $(PNR_LIBS)); do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
+  echo "mode: replace"; \
+  if (( unknown > 0 )); then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['i_clk']"; \
+  echo "hints: ['in/stages']"; \
+  if (( gated > 0 )); then echo "control_rule: off"; fi; \
+  echo "threads: $(PNR_THREADS)"; \
+  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'eqcheck.log'"; } > $$dir/eq/job.yaml; \
+if (( gated > 0 )); then \
+  echo "pnr: $* has $$gated clock gates, so the proof runs with control_rule off and checks no glitches or crossings"; fi; \
+if (( unknown > 0 )); then \
+  grep -E '^(x|z|undriven|full_case|parallel_case) ' $$dir/eq/in/findings.txt | head -5; \
+  echo "pnr: the source of $* writes unknown values, so the proof takes them as don't care"; fi; \
+( cd $$dir/eq && prlimit --as=$(PNR_UNIT_MEMORY) $(PNR_EQ_TOOL) --config job.yaml > run.log 2>&1 ) || proof=$$?; \
+grep -E 'Verdict' $$dir/eq/run.log || tail -5 $$dir/eq/run.log; \
+echo "proof exit $$proof" > $$dir/eq/proof.txt; \
+echo $$proof > $$dir/eq/proof_status.txt
+endef
+
+# A unit of PNR_KEEP_<unit> is proved in two steps that together cover the
+# routed netlist. Each module of the synthesized netlist is proved against
+# its source module with the kept modules inside it as boxes (equiv-parts,
+# into eq/), and the routed netlist whole against the synthesized netlist
+# (eq/routed/). Both netlists hold the same gates but for the changes of
+# layout, so the second proof needs no hints.
+define PNR_PROOF_KEPT
+dir=$(PNR_BUILD)/$*; parts=0; routed=0; \
+gated=$$(awk -v top=$(PNR_MODULE) '$$1 == "module" { name = $$2; sub(/\(.*$$/, "", name) } \
+  name == top && $$1 ~ /^ICG/ { count++ } END { print (count > 0) }' $$dir/synth/$(PNR_MODULE).v); \
+$(MAKE) --no-print-directory equiv-parts EQUIV_UNIT=$(PNR_MODULE) EQUIV_PARTS="$(PNR_KEEP_$*)" \
+  EQUIV_SOURCE=$$dir/synth EQUIV_PARTS_DIR=$$dir/eq EQUIV_FILES=$(PNR_FILES) EQUIV_GATED=$$gated \
+  EQUIV_WALL=$(PNR_EQ_WALL) EQUIV_THREADS=$(PNR_THREADS) EQUIV_MEMORY=$(PNR_UNIT_MEMORY) || parts=1; \
+routed_dir=$$dir/eq/routed; rm -rf $$routed_dir; mkdir -p $$routed_dir/in; \
+cp $$dir/synth/$(PNR_MODULE).v $$routed_dir/in/synth.v; \
+cp $$(ls $$dir/flow/results/*/$(PNR_MODULE)/base/6_final.v) $$routed_dir/in/net.v; \
+gated=$$(grep -c '^ *ICG' $$routed_dir/in/net.v || true); \
+{ echo "input_paths:"; \
+  echo "  - ['in/synth.v']"; \
+  echo "  - ['in/net.v']"; \
+  echo "verilog_design1_top: '$(PNR_MODULE)'"; \
+  echo "verilog_design2_top: '$(PNR_MODULE)'"; \
+  echo "liberty_files: [$$(for lib in $(abspath $(PNR_LIBS)); do printf "'%s', " $$lib; done | sed 's/, $$//')]"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "clock: ['i_clk']"; \
+  if (( gated > 0 )); then echo "control_rule: off"; fi; \
+  echo "threads: $(PNR_THREADS)"; \
+  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'eqcheck.log'"; } > $$routed_dir/job.yaml; \
+( cd $$(realpath $$routed_dir) && prlimit --as=$(PNR_UNIT_MEMORY) $(PNR_EQ_TOOL) --config job.yaml > run.log 2>&1 ) \
+  || routed=$$?; \
+grep -E 'Verdict' $$routed_dir/run.log || tail -5 $$routed_dir/run.log; \
+echo "proof of the synthesized modules $$( (( parts )) && echo FAILED || echo passed), proof exit $$routed against it" \
+  > $$dir/eq/proof.txt; \
+echo $$(( parts || routed )) > $$dir/eq/proof_status.txt
+endef
