@@ -74,6 +74,10 @@ EQUIV_PARTS     ?=
 EQUIV_PARTS_DIR  = $(SYNTH_BUILD)/equiv/$(EQUIV_UNIT)
 EQUIV_SOURCE    ?= $(EQUIV_PARTS_DIR)/synth
 
+# A module built by a synthesis run of its own, whose stages lie in
+# EQUIV_PART_STAGES/<module>, takes them as hints.
+EQUIV_PART_STAGES ?=
+
 .PHONY: equiv equiv-one equiv-parts equiv-box-names equiv-planted
 
 equiv:
@@ -204,8 +208,8 @@ equiv-parts: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	fi
 
 	@# One file per module, each of which must be the unit or a kept part.
-	@# Inner stages hold the unit whole and pair with none of these proofs,
-	@# so they are neither written nor taken as hints.
+	@# Inner stages of a run that holds the unit whole pair with none of
+	@# these proofs, so they are taken as hints only from EQUIV_PART_STAGES.
 	@netlist=$(EQUIV_SOURCE)/$(EQUIV_UNIT).v; folder=$(EQUIV_PARTS_DIR)/modules; \
 	test -s $$netlist || { echo "equiv: FAILED, missing $$netlist"; exit 1; }; \
 	awk -v folder=$$folder '$$1 == "module" { name = $$2; sub(/\(.*$$/, "", name); file = folder "/" name ".v" } \
@@ -221,11 +225,13 @@ equiv-parts: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	@# the parameters of its places there
 	@dir=$(EQUIV_PARTS_DIR); pending="$$(ls $$dir/modules | sed 's/\.v$$//' | grep -vx $(EQUIV_UNIT) || true)"; \
 	prove() { \
-	  module=$$1; parameters=$$2; gated=$$3; file=$$dir/modules/$$module.v; boxes=""; \
+	  module=$$1; parameters=$$2; gated=$$3; file=$$dir/modules/$$module.v; boxes=""; stages=""; \
+	  if [[ -n "$(EQUIV_PART_STAGES)" && -f $(EQUIV_PART_STAGES)/$$module/ladder.txt ]]; then \
+	    stages=$(EQUIV_PART_STAGES)/$$module; fi; \
 	  for part in $(EQUIV_PARTS); do \
 	    grep -qE "^[[:space:]]+$$part(__[0-9a-f]+)?[[:space:]]" $$file && boxes="$$boxes $$part"; done; \
 	  $(MAKE) --no-print-directory equiv-one EQUIV_TOP=$$(echo $$module | sed -E 's/__[0-9a-f]+$$//') \
-	    EQUIV_NET_TOP=$$module EQUIV_NETLIST=$$file EQUIV_STAGES= EQUIV_FILES=$(EQUIV_FILES) \
+	    EQUIV_NET_TOP=$$module EQUIV_NETLIST=$$file EQUIV_STAGES=$$stages EQUIV_FILES=$(EQUIV_FILES) \
 	    EQUIV_BOXES="$${boxes# }" EQUIV_PARAMETERS="$$parameters" EQUIV_OUT=$$dir/proofs/$$module EQUIV_GATED=$$gated \
 	    || true; \
 	  mkdir -p $$dir/proofs/$$module; test -f $$dir/proofs/$$module/result.txt || echo "$$module exit - no proof" > $$dir/proofs/$$module/result.txt; }; \

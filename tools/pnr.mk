@@ -49,11 +49,11 @@ PNR_EQ_WALL  ?= 3600
 # their proof. make pnr runs one unit at a time.
 PNR_MEMORY_yf_stc_win_arrival := 15032385536
 
-# Units whose flat proof gives no answer within the budget keep these modules
-# in synthesis, and the flow flattens them. Their proof then goes in two
-# steps, each module of the synthesized netlist against its source module
-# (equiv-parts of equiv.mk), and the routed netlist against the synthesized
-# one.
+# Units whose flat proof gives no answer within the budget have these
+# modules synthesized alone and the rest around them, and the flow flattens
+# the joined netlist. The proof then goes in two steps, each module of the
+# synthesized netlist against its source module (equiv-parts of equiv.mk),
+# and the routed netlist against the synthesized one.
 PNR_KEEP_yf_rxfrm_corr := yf_rxfrm_corr_slice
 
 PNR_UNIT_MEMORY = $(or $(PNR_MEMORY_$*),$(PNR_MEMORY))
@@ -61,6 +61,15 @@ PNR_LIMIT       = prlimit --as=$(PNR_UNIT_MEMORY) timeout $(PNR_TIMEOUT)
 
 # The synthesis libraries and file list rules of synth.mk are shared.
 PNR_LIBS = $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(SYNTH_MACRO_LIBS)
+
+# One synthesis run: top, further flags, stages, netlist and log
+PNR_SYNTH = status=0; \
+  $(PNR_LIMIT) gatesyn --top $(1) $(2) $(addprefix --lib ,$(PNR_LIBS)) \
+    --sdc syn/yf_unit.sdc --same-polarity --reset $(SYNTH_RESET) --figures 'pin_trees $(SYNTH_PIN_TREES)' \
+    --threads $(PNR_THREADS) --stages $(3) -o $(4) -F $(PNR_FILES) > $(5) 2>&1 || status=$$?; \
+  if (( status != 0 )) || grep -q '^ERROR' $(5); then \
+    tail -20 $(5); echo "pnr: FAILED, synthesis of $(1) with exit status $$status"; exit 1; fi; \
+  grep 'FLOW-040' $(5) || true
 
 .PHONY: pnr
 
@@ -97,16 +106,24 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	date +%s > $$dir/start.txt; \
 	echo "pnr: $* from $(PNR_FILES)$(if $(PNR_PARAMETERS_$*), with $(PNR_PARAMETERS_$*))"
 
-	@# Synthesis with the unit constraints, keeping the stages for the proof
-	@dir=$(PNR_BUILD)/$*; status=0; \
-	$(PNR_LIMIT) gatesyn --top $(PNR_MODULE) $(PNR_PARAMETERS_$*) $(addprefix --lib ,$(PNR_LIBS)) \
-	  --sdc syn/yf_unit.sdc --same-polarity --reset $(SYNTH_RESET) --figures 'pin_trees $(SYNTH_PIN_TREES)' \
-	  $(addprefix --keep ,$(PNR_KEEP_$*)) $(if $(PNR_KEEP_$*),--keep-ports) \
-	  --threads $(PNR_THREADS) --stages $$dir/eq/in/stages -o $$dir/synth/$(PNR_MODULE).v -F $(PNR_FILES) \
-	  > $$dir/synth/synth.log 2>&1 || status=$$?; \
-	if (( status != 0 )) || grep -q '^ERROR' $$dir/synth/synth.log; then \
-	  tail -20 $$dir/synth/synth.log; echo "pnr: FAILED, synthesis of $* with exit status $$status"; exit 1; fi; \
-	grep 'FLOW-040' $$dir/synth/synth.log || true
+	@# Synthesis with the unit constraints, keeping the stages for the proof.
+	@# A kept module is built alone first, and the unit then around it as a box.
+	@dir=$(PNR_BUILD)/$*; \
+	for module in $(PNR_KEEP_$*); do \
+	  $(call PNR_SYNTH,$$module,,$$dir/eq/stages/$$module,$$dir/synth/$$module.v,$$dir/synth/$$module.log); \
+	done; \
+	$(if $(PNR_KEEP_$*),$(call PNR_SYNTH,$(PNR_MODULE),$(PNR_PARAMETERS_$*) $(addprefix --blackbox ,$(PNR_KEEP_$*)),$$dir/eq/stages/$(PNR_MODULE),$$dir/synth/shell.v,$$dir/synth/synth.log),$(call PNR_SYNTH,$(PNR_MODULE),$(PNR_PARAMETERS_$*),$$dir/eq/in/stages,$$dir/synth/$(PNR_MODULE).v,$$dir/synth/synth.log))
+
+	@# The shell names the parameters of each box, which the reader of the
+	@# flow refuses. They are taken off, and the proof of each kept module
+	@# under the parameters of its places checks that they match its build.
+	@dir=$(PNR_BUILD)/$*; \
+	if [[ -n "$(PNR_KEEP_$*)" ]]; then \
+	  awk -v kept="$(PNR_KEEP_$*)" 'BEGIN { count = split(kept, list, " "); for (i = 1; i <= count; i++) box[list[i]] = 1 } \
+	    ($$1 in box) && $$2 ~ /^#\(/ { sub(/ #\(.*\) /, " "); places++ } { print } \
+	    END { print "pnr: " places + 0 " places of kept modules" > "/dev/stderr" }' $$dir/synth/shell.v \
+	    | cat - $(foreach module,$(PNR_KEEP_$*),$$dir/synth/$(module).v) > $$dir/synth/$(PNR_MODULE).v; \
+	fi
 
 	@# Layout in the stock flow
 	@dir=$(PNR_BUILD)/$*; status=0; \
@@ -184,16 +201,18 @@ endef
 
 # A unit of PNR_KEEP_<unit> is proved in two steps that together cover the
 # routed netlist. Each module of the synthesized netlist is proved against
-# its source module with the kept modules inside it as boxes (equiv-parts,
-# into eq/), and the routed netlist whole against the synthesized netlist
-# (eq/routed/). Both netlists hold the same gates but for the changes of
-# layout, so the second proof needs no hints.
+# its source module with the kept modules inside it as boxes and the stages
+# of its own run as hints (equiv-parts, into eq/), and the routed netlist
+# whole against the synthesized netlist (eq/routed/). Both netlists hold the
+# same gates but for the changes of layout, so the second proof needs no
+# hints.
 define PNR_PROOF_KEPT
 dir=$(PNR_BUILD)/$*; parts=0; routed=0; \
 gated=$$(awk -v top=$(PNR_MODULE) '$$1 == "module" { name = $$2; sub(/\(.*$$/, "", name) } \
   name == top && $$1 ~ /^ICG/ { count++ } END { print (count > 0) }' $$dir/synth/$(PNR_MODULE).v); \
 $(MAKE) --no-print-directory equiv-parts EQUIV_UNIT=$(PNR_MODULE) EQUIV_PARTS="$(PNR_KEEP_$*)" \
-  EQUIV_SOURCE=$$dir/synth EQUIV_PARTS_DIR=$$dir/eq EQUIV_FILES=$(PNR_FILES) EQUIV_GATED=$$gated \
+  EQUIV_SOURCE=$$dir/synth EQUIV_PARTS_DIR=$$dir/eq EQUIV_PART_STAGES=$$dir/eq/stages \
+  EQUIV_FILES=$(PNR_FILES) EQUIV_GATED=$$gated \
   EQUIV_WALL=$(PNR_EQ_WALL) EQUIV_THREADS=$(PNR_THREADS) EQUIV_MEMORY=$(PNR_UNIT_MEMORY) || parts=1; \
 routed_dir=$$dir/eq/routed; rm -rf $$routed_dir; mkdir -p $$routed_dir/in; \
 cp $$dir/synth/$(PNR_MODULE).v $$routed_dir/in/synth.v; \
