@@ -176,6 +176,39 @@ module yf_stc_win_arrival
     return result;
   endfunction
 
+  // placement masks, one bit a unit
+  function automatic logic [RING_UNITS-1:0] rotate_mask(logic [RING_UNITS-1:0] value,
+                                                        logic [FILL_W-1:0] units);
+    logic [RING_UNITS-1:0] result;
+    result = value;
+    for (int unsigned i = 0; i < FILL_W; i++) begin
+      if (units[i]) begin
+        result = (result << ((1 << i) % RING_UNITS)) |
+            (result >> (RING_UNITS - ((1 << i) % RING_UNITS)));
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [RING_UNITS-1:0] slot_units(logic [HAM_WORDS-1:0] slots);
+    logic [RING_UNITS-1:0] units;
+    units = '0;
+    for (int unsigned s = 0; s < HAM_WORDS; s++) begin
+      if (slots[s]) begin
+        units[WORD_UNITS*s+:WORD_UNITS] = '1;
+      end
+    end
+    return units;
+  endfunction
+
+  function automatic logic [STW_RING_W-1:0] unit_bits(logic [RING_UNITS-1:0] units);
+    logic [STW_RING_W-1:0] bits;
+    for (int unsigned j = 0; j < RING_UNITS; j++) begin
+      bits[FILL_UNIT*j+:FILL_UNIT] = {FILL_UNIT{units[j]}};
+    end
+    return bits;
+  endfunction
+
   logic [STW_RING_W-1:0] ring_hard_r;
   logic [STW_RING_W-1:0] ring_sign_r;
   logic [    FILL_W-1:0] fill_r;
@@ -186,21 +219,11 @@ module yf_stc_win_arrival
   logic [    FILL_W-1:0] fill_next;
   logic [           8:0] row_base;
   logic                  complete;
-  logic [STW_RING_W-1:0] place_mask;
-  logic [STW_RING_W-1:0] place_hard;
-  logic [STW_RING_W-1:0] place_sign;
-  logic [ BEAT_BITS-1:0] beat_mask;
 
   assign fill_base = hold_first_r ? '0 : fill_r;
   assign row_base  = hold_first_r ? '0 : row_r;
 
   always_comb begin
-    beat_mask = '0;
-    for (int unsigned s = 0; s < HAM_WORDS; s++) begin
-      if (hold_slot_r[s]) begin
-        beat_mask[HAM_K*s+:HAM_K] = '1;
-      end
-    end
     fill_end = (FILL_W + 1)'(fill_base) + (FILL_W + 1)'(hold_step_r);
     if (fill_end >= (FILL_W + 1)'(RING_UNITS)) begin
       fill_next = FILL_W'(fill_end - (FILL_W + 1)'(RING_UNITS));
@@ -222,54 +245,106 @@ module yf_stc_win_arrival
   // The completion of a beat is found in the beat before from the next
   // codeword register and fill pointer, so that it leaves from a register.
   logic              complete_r;
+  logic              complete_found;
   logic              complete_nxt;
   logic [FILL_W-1:0] fill_nxt;
 
   always_comb begin
-    fill_nxt     = hold_valid_r ? fill_next : fill_r;
-    complete_nxt = completes(i_ham_valid != '0, hold_first_nxt ? '0 : fill_nxt, hold_step_nxt);
+    fill_nxt       = hold_valid_r ? fill_next : fill_r;
+    complete_found = completes(i_ham_valid != '0, hold_first_nxt ? '0 : fill_nxt, hold_step_nxt);
+    if (!i_rst_n || i_flush) begin
+      complete_nxt = 1'b0;
+    end else if (i_beat) begin
+      complete_nxt = complete_found;
+    end else begin
+      complete_nxt = complete_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      complete_r <= 1'b0;
-    end else if (i_beat) begin
-      complete_r <= complete_nxt;
-    end
+    complete_r <= complete_nxt;
   end
 
   assign complete = complete_r;
 
+  // fill pointer and tile row
+  logic       row_first_nxt;
+  logic [8:0] row_nxt;
+  logic [7:0] row_base_nxt;
+
   always_comb begin
-    place_mask = rotate_units(STW_RING_W'(beat_mask), fill_base);
-    place_hard = rotate_units(STW_RING_W'(hold_hard_r & beat_mask), fill_base);
-    place_sign = rotate_units(STW_RING_W'(hold_sign_r & beat_mask), fill_base);
+    if (!i_rst_n || i_flush) begin
+      row_nxt = '0;
+    end else if (i_beat && hold_valid_r) begin
+      row_nxt = complete ? row_base + 9'd1 : row_base;
+    end else begin
+      row_nxt = row_r;
+    end
+    row_first_nxt = i_beat ? hold_first_nxt : hold_first_r;
+    row_base_nxt  = row_first_nxt ? '0 : row_nxt[7:0];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       fill_r <= '0;
-      row_r  <= '0;
     end else if (i_beat && hold_valid_r) begin
       fill_r <= fill_nxt;
-      row_r  <= complete ? row_base + 9'd1 : row_base;
     end
   end
-
-  // sign ring after this beat
-  logic [STW_RING_W-1:0] ring_sign_nxt;
-
-  assign ring_sign_nxt = hold_valid_r ? (ring_sign_r & ~place_mask) | place_sign : ring_sign_r;
 
   always_ff @(posedge i_clk) begin
+    row_r <= row_nxt;
+  end
+
+  // decision ring, from the codeword register
+  logic [STW_RING_W-1:0] place_mask;
+  logic [STW_RING_W-1:0] place_hard;
+  logic [STW_RING_W-1:0] ring_hard_nxt;
+
+  always_comb begin
+    place_mask    = unit_bits(rotate_mask(slot_units(hold_slot_r), fill_base));
+    place_hard    = rotate_units(STW_RING_W'(hold_hard_r), fill_base);
+    ring_hard_nxt = ring_hard_r;
     if (i_beat && hold_valid_r) begin
-      ring_hard_r <= (ring_hard_r & ~place_mask) | place_hard;
-      ring_sign_r <= ring_sign_nxt;
+      ring_hard_nxt = (ring_hard_r & ~place_mask) | (place_hard & place_mask);
     end
   end
 
-  assign o_complete     = i_beat && complete;
-  assign o_complete_row = row_base[7:0];
+  always_ff @(posedge i_clk) begin
+    ring_hard_r <= ring_hard_nxt;
+  end
+
+  // The sign ring takes a beat in the cycle that loads it into the codeword
+  // register, one beat ahead of the decision ring, so that the sign tiles
+  // after the beat leave from registers. Its fill pointer is the one that
+  // the decision ring will use. A flush leaves the signs of a beat already
+  // placed, which no waiting tile row holds.
+  logic [  BEAT_BITS-1:0] beat_sign;
+  logic [     FILL_W-1:0] sign_base;
+  logic [ STW_RING_W-1:0] sign_mask;
+  logic [ STW_RING_W-1:0] sign_place;
+  logic [RING_UNITS-1:0]  sign_units;
+  logic [ STW_RING_W-1:0] ring_sign_nxt;
+
+  always_comb begin
+    for (int unsigned s = 0; s < HAM_WORDS; s++) begin
+      beat_sign[HAM_K*s+:HAM_K] = ham_sign[s][HAM_K-1:0];
+    end
+    sign_base     = ham_first ? '0 : fill_nxt;
+    sign_units    = rotate_mask(slot_units(i_ham_valid), sign_base);
+    sign_mask     = unit_bits(sign_units);
+    sign_place    = rotate_units(STW_RING_W'(beat_sign), sign_base);
+    ring_sign_nxt = ring_sign_r;
+    if (i_beat && i_rst_n && !i_flush) begin
+      ring_sign_nxt = (ring_sign_r & ~sign_mask) | (sign_place & sign_mask);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ring_sign_r <= ring_sign_nxt;
+  end
+
+  assign o_complete = i_beat && complete;
 
   // ===========================================================================
   // Tile rows waiting for their writes
@@ -279,37 +354,65 @@ module yf_stc_win_arrival
   // the equal ones, so that no select net spans the 16,320 ring outputs.
   logic [STW_TILES-1:0] hard_half_r;
   logic [STW_TILES-1:0] sign_half_r;
+  logic [STW_TILES-1:0] hard_half_nxt;
+  logic [STW_TILES-1:0] sign_half_nxt;
+
+  always_comb begin
+    hard_half_nxt = hard_half_r;
+    sign_half_nxt = sign_half_r;
+    if (!i_rst_n || i_flush) begin
+      hard_half_nxt = '0;
+      sign_half_nxt = '0;
+    end else if (i_beat && complete) begin
+      hard_half_nxt = {STW_TILES{row_base[0]}};
+      sign_half_nxt = {STW_TILES{row_base[0]}};
+    end
+  end
 
   (* keep *)
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      hard_half_r <= '0;
-      sign_half_r <= '0;
-    end else if (i_beat && complete) begin
-      hard_half_r <= {STW_TILES{row_base[0]}};
-      sign_half_r <= {STW_TILES{row_base[0]}};
-    end
+    hard_half_r <= hard_half_nxt;
+    sign_half_r <= sign_half_nxt;
   end
 
+  // Output registers. Each takes the tile row of the next cycle from the next
+  // values of the rings and half copies, so every output keeps its cycle.
   // The G write data are registered at the macros a beat ahead, so the sign
-  // tiles are taken from the ring and half copies as they will be after this
-  // beat. A tile row can be written in the beat after it completes.
-  logic       [STW_TILES-1:0] sign_half_nxt;
-  tile_line_t [          1:0] hard_halves;
-  tile_line_t [          1:0] sign_halves;
-
-  assign sign_half_nxt = complete ? {STW_TILES{row_base[0]}} : sign_half_r;
+  // tiles are those of the ring half that a completion in the next cycle
+  // would make waiting. A tile row can be written in the beat after it
+  // completes.
+  logic [STW_TILES-1:0] sign_select;
+  logic [STW_ROW_W-1:0] hard_row_nxt;
+  logic [STW_ROW_W-1:0] sign_row_nxt;
+  logic [STW_ROW_W-1:0] hard_row_r;
+  logic [STW_ROW_W-1:0] sign_row_r;
+  logic [          7:0] complete_row_r;
 
   always_comb begin
-    for (int unsigned h = 0; h < 2; h++) begin
-      hard_halves[h] = row_to_tiles(ring_hard_r[STW_ROW_W*h+:STW_ROW_W]);
-      sign_halves[h] = row_to_tiles(ring_sign_nxt[STW_ROW_W*h+:STW_ROW_W]);
-    end
-    for (int unsigned u = 0; u < STW_TILES; u++) begin
-      o_hard_tiles[u]      = hard_halves[hard_half_r[u]][u];
-      o_next_sign_tiles[u] = sign_halves[sign_half_nxt[u]][u];
+    sign_select = complete_nxt ? {STW_TILES{row_base_nxt[0]}} : sign_half_nxt;
+    for (int unsigned i = 0; i < STC_TILE; i++) begin
+      for (int unsigned c = 0; c < STC_COLUMNS; c++) begin
+        int unsigned bit_index;
+        logic [4:0]  tile;
+        bit_index = STC_COLUMNS * i + c;
+        tile      = 5'(c / STC_TILE);
+        hard_row_nxt[bit_index] = hard_half_nxt[tile] ? ring_hard_nxt[STW_ROW_W+bit_index] :
+                                                        ring_hard_nxt[bit_index];
+        sign_row_nxt[bit_index] = sign_select[tile] ? ring_sign_nxt[STW_ROW_W+bit_index] :
+                                                      ring_sign_nxt[bit_index];
+      end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    hard_row_r     <= hard_row_nxt;
+    sign_row_r     <= sign_row_nxt;
+    complete_row_r <= row_base_nxt;
+  end
+
+  assign o_hard_tiles      = row_to_tiles(hard_row_r);
+  assign o_next_sign_tiles = row_to_tiles(sign_row_r);
+  assign o_complete_row    = complete_row_r;
 
   // ===========================================================================
   // Parity and pad counts per block
@@ -455,39 +558,43 @@ module yf_stc_win_arrival
       hard_half_r == {STW_TILES{i_hard_half}} && sign_half_r == {STW_TILES{i_sign_half}})
   else $error("yf_stc_win_arrival: ring half copies differ from the waiting tile rows");
 
-  // sign tiles found a beat ahead against the ring
-  tile_line_t [1:0] check_halves;
-  tile_line_t       check_tiles;
-  tile_line_t       check_ahead_r;
-  logic             check_valid_r;
+  // output registers against the rings they were found from
+  tile_line_t [1:0] check_hard_halves;
+  tile_line_t [1:0] check_sign_halves;
+  tile_line_t       check_hard_tiles;
+  tile_line_t       check_sign_tiles;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
-      check_halves[h] = row_to_tiles(ring_sign_r[STW_ROW_W*h+:STW_ROW_W]);
+      check_hard_halves[h] = row_to_tiles(ring_hard_r[STW_ROW_W*h+:STW_ROW_W]);
+      check_sign_halves[h] = row_to_tiles(ring_sign_r[STW_ROW_W*h+:STW_ROW_W]);
     end
     for (int unsigned u = 0; u < STW_TILES; u++) begin
-      check_tiles[u] = check_halves[sign_half_r[u]][u];
+      check_hard_tiles[u] = check_hard_halves[hard_half_r[u]][u];
+      check_sign_tiles[u] = check_sign_halves[complete ? row_base[0] : sign_half_r[u]][u];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      check_valid_r <= 1'b0;
-    end else if (i_beat) begin
-      check_valid_r <= 1'b1;
-    end
-  end
+  a_tiles_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hard_tiles === check_hard_tiles && o_next_sign_tiles === check_sign_tiles &&
+      o_complete_row === row_base[7:0])
+  else $error("yf_stc_win_arrival: output registers differ from the rings and half copies");
+
+  // The sign ring places each beat at the units where the decision ring
+  // places it one beat later.
+  logic [RING_UNITS-1:0] check_units_r;
 
   always_ff @(posedge i_clk) begin
     if (i_beat) begin
-      check_ahead_r <= o_next_sign_tiles;
+      check_units_r <= sign_units;
     end
   end
 
-  a_sign_tiles_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_beat && check_valid_r |-> check_ahead_r === check_tiles)
-  else $error("yf_stc_win_arrival: sign tiles found a beat ahead differ from the ring");
+  a_sign_ring_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_beat && hold_valid_r |-> place_mask == unit_bits(check_units_r))
+  else $error("yf_stc_win_arrival: sign ring placed a beat away from the decision ring");
 
 `ifndef FORMAL
   a_pending_known :
