@@ -375,12 +375,11 @@ module yf_stc_win_arrival
     sign_half_r <= sign_half_nxt;
   end
 
-  // Output registers. Each takes the tile row of the next cycle from the next
-  // values of the rings and half copies, so every output keeps its cycle.
-  // The G write data are registered at the macros a beat ahead, so the sign
-  // tiles are those of the ring half that a completion in the next cycle
-  // would make waiting. A tile row can be written in the beat after it
-  // completes.
+  // Each output register loads the value of the next cycle from the next
+  // values of the rings, half copies and row counter, so every output keeps
+  // its cycle. The G write data are registered at the macros a beat ahead,
+  // so the sign tiles are those of the waiting tile row after the beat, and
+  // a tile row can be written in the beat after it completes.
   logic [STW_TILES-1:0] sign_select;
   logic [STW_ROW_W-1:0] hard_row_nxt;
   logic [STW_ROW_W-1:0] sign_row_nxt;
