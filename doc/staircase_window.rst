@@ -294,14 +294,15 @@ of the beat.
 
 The row write drives the macros from the result registers through the
 rotation and the source select, with no register between, and the decisions
-of the arrival reach D from the ring half of the waiting tile row in the
-same way. The signs of the arrival are registered at each G macro. A tile
-row that completes in beat ``b`` can be written in beat ``b + 1``, so the
-arrival hands over the sign tiles of the waiting tile row as they will be
-after the beat, taken from the next values of the sign ring and of its half
-copies, and each G macro loads them in the beat before its write. An
-assertion of ``yf_stc_win_arrival`` checks in every beat that the tiles
-found a beat ahead equal those of the ring. The column write of tile
+of the arrival reach D from its output register of the waiting tile row in
+the same way. The signs of the arrival are registered at each G macro. A
+tile row that completes in beat ``b`` can be written in beat ``b + 1``, so
+the arrival hands over the sign tiles of the waiting tile row as they will
+be after the beat, and each G macro loads them in the beat before its
+write. The sign ring places a beat in the cycle in which the codeword
+output register loads it, one beat ahead of the decision ring, and an
+assertion of ``yf_stc_win_arrival`` checks that both rings place each beat
+at the same units. The column write of tile
 column ``u`` needs the results of issues ``u`` and ``u + 1``, because
 columns ``16u + 14`` and ``16u + 15`` belong to components ``16u + 16`` and
 ``16u + 17``. The column hold register keeps the 14 other columns of issue
@@ -712,8 +713,8 @@ Module                    Content
 ``yf_stc_win``            window top
 ``yf_stc_win_pkg``        constants, issue and access records, tile rotation, remainders
 ``yf_stc_win_arrival``    sign delay, codeword output register, assembly ring and fill
-                          pointer, ring half copies, count stage, parity and pad counts
-                          per block position
+                          pointer, ring half copies, output registers, count stage,
+                          parity and pad counts per block position
 ``yf_stc_win_timing``     periods, windows, issue pipeline, bank classes, waiting tile
                           rows, arrival and egress slots, accesses of the next beat,
                           pointer assertions
@@ -741,7 +742,14 @@ positions one beat later.
 The ring half that holds the waiting tile row is the half of the last
 completed tile row. The arrival keeps it in a register for each tile of each
 field, loaded with the completion, so each select drives the 255 ring bits
-of one tile. The completion of a beat is found in the beat before from the
+of one tile. The hard tiles, the sign tiles and the number of the completed
+tile row leave the arrival from registers, which load the values of the
+next cycle from the next values of the rings, the half copies and the row
+counter. Each output therefore carries its value in the same cycle as it
+would without these registers. After a flush the sign tiles keep the signs
+of a beat that the codeword output register held, until the next frame
+overwrites them. No tile row is waiting then, so nothing is written from
+them. The completion of a beat is found in the beat before from the
 next values of the codeword output register and the fill pointer, and it is
 handed to the timing module from a register. The macro registers of the
 banks and these copies load equal values and carry the ``keep`` attribute,
