@@ -61,11 +61,28 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # utilisation from this table.
 PNR_UTILIZATION_yf_brd_win_stage4 = 16
 PNR_UTILIZATION_yf_gang           = 35
+PNR_UTILIZATION_yf_brd_win_soft   = 12
+PNR_UTILIZATION_yf_brd_win_banks  = 30
+
+# A die four times as high as it is wide has a quarter more edge than a
+# square of the same area. The clock pin of such a die is held halfway up
+# its left edge, because the tree grows from that pin and a pin near a
+# corner would reach the far end of the die through the whole length.
+PNR_ASPECT_RATIO_yf_brd_win_soft  = 4
+PNR_ASPECT_RATIO_yf_brd_win_banks = 4
+
+# On a die sized by its pins the cells are spread, not packed around the
+# middle, so that the wires from the pins enter the logic gradually.
+PNR_PLACE_DENSITY_yf_brd_win_soft = 0.35
 
 export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(DESIGN_NAME)),50)
-export CORE_ASPECT_RATIO  = 1
+export CORE_ASPECT_RATIO  = $(or $(PNR_ASPECT_RATIO_$(DESIGN_NAME)),1)
 export CORE_MARGIN        = 2
-export PLACE_DENSITY     ?= 0.60
+export PLACE_DENSITY     ?= $(or $(PNR_PLACE_DENSITY_$(DESIGN_NAME)),0.60)
+
+ifneq ($(PNR_ASPECT_RATIO_$(DESIGN_NAME)),)
+  export PRE_IO_PLACEMENT_TCL = $(PNR_SETTINGS)clock_pin.tcl
+endif
 
 # =============================================================================
 # Repair
