@@ -47,7 +47,9 @@ PNR_EQ_WALL  ?= 3600
 
 # Units that need more address space than the default, for their layout or
 # their proof. make pnr runs one unit at a time.
-PNR_MEMORY_yf_stc_win_arrival := 15032385536
+PNR_MEMORY_yf_stc_win_arrival         := 15032385536
+PNR_MEMORY_yf_brd_win_soft            := 15032385536
+PNR_MEMORY_yf_brd_win_soft.decisions  := 15032385536
 
 # Units whose flat proof gives no answer within the budget have these
 # modules synthesized alone and the rest around them, and the flow flattens
