@@ -102,6 +102,7 @@ module yf_gang
   // Gang registers
   // ===========================================================================
   logic                               gang_enable;
+  logic                               gang_enable_next;
   logic                               gang_primary;
   logic                               formed;
   logic                               pair_tx_run;
@@ -150,6 +151,7 @@ module yf_gang
       .o_apb_pslverr(o_apb_pslverr),
       .o_irq        (o_irq),
       .o_enable     (gang_enable),
+      .o_enable_next(gang_enable_next),
       .o_primary    (gang_primary),
       .i_partner    (partner_r.present),
       .i_formed     (formed),
@@ -472,8 +474,44 @@ module yf_gang
 
   assign o_dec_beat   = o_gang ? gang_dec_beat : i_line_beat;
   assign o_dec_first  = o_gang ? gang_dec_first : i_line_first;
-  assign o_dec_llr    = o_gang ? gang_dec_llr : i_line_llr;
   assign o_dec_flush  = o_gang ? (gang_dec_flush || enable_flush) : i_line_flush;
+
+  // ===========================================================================
+  // Decoder input select
+  // ===========================================================================
+  // The LLR select is held in copies of GANG.ENABLE, one per 32 output bits,
+  // which load the next value of the field and so equal o_gang in every
+  // cycle. The field register alone drove all 4,960 selects through a buffer
+  // tree that left the output budget short. The copies carry keep, because
+  // synthesis joins registers that are equal from reset on.
+  localparam int unsigned DEC_LLR_W     = $bits(brd_lane_llr_t);
+  localparam int unsigned SELECT_SPAN   = 32;
+  localparam int unsigned SELECT_COPIES = (DEC_LLR_W + SELECT_SPAN - 1) / SELECT_SPAN;
+
+  (* keep *) logic [SELECT_COPIES-1:0] dec_select_r;
+
+  logic [DEC_LLR_W-1:0] gang_llr_bits;
+  logic [DEC_LLR_W-1:0] line_llr_bits;
+  logic [DEC_LLR_W-1:0] dec_llr_bits;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_select_r <= '0;
+    end else begin
+      dec_select_r <= {SELECT_COPIES{gang_enable_next}};
+    end
+  end
+
+  assign gang_llr_bits = gang_dec_llr;
+  assign line_llr_bits = i_line_llr;
+
+  always_comb begin
+    for (int unsigned b = 0; b < DEC_LLR_W; b++) begin
+      dec_llr_bits[b] = dec_select_r[b/SELECT_SPAN] ? gang_llr_bits[b] : line_llr_bits[b];
+    end
+  end
+
+  assign o_dec_llr = dec_llr_bits;
 
   // ===========================================================================
   // Counts by line
@@ -591,6 +629,11 @@ module yf_gang
   a_dec_flush_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_dec_flush && o_dec_beat))
   else $error("yf_gang: decoder flush with a beat");
+
+  a_select_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_select_r == {SELECT_COPIES{gang_enable}})
+  else $error("yf_gang: decoder select copies differ from GANG.ENABLE");
 
   a_enable_flush_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

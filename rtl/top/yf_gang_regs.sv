@@ -20,6 +20,7 @@ module yf_gang_regs
 
     // GANG fields
     output logic o_enable,
+    output logic o_enable_next,
     output logic o_primary,
 
     // pair view
@@ -110,8 +111,9 @@ module yf_gang_regs
     end
   end
 
-  assign o_enable  = enable_r;
-  assign o_primary = primary_r;
+  assign o_enable      = enable_r;
+  assign o_enable_next = enable_nxt;
+  assign o_primary     = primary_r;
 
   // ===========================================================================
   // GANG_STATUS and GANG_LEAD

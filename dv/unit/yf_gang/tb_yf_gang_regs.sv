@@ -40,6 +40,7 @@ module tb_yf_gang_regs;
   logic                              pslverr;
   logic                              irq;
   logic                              enable;
+  logic                              enable_next;
   logic                              primary;
   logic                              partner = 1'b0;
   logic                              formed = 1'b0;
@@ -62,6 +63,7 @@ module tb_yf_gang_regs;
       .o_apb_pslverr(pslverr),
       .o_irq        (irq),
       .o_enable     (enable),
+      .o_enable_next(enable_next),
       .o_primary    (primary),
       .i_partner    (partner),
       .i_formed     (formed),
@@ -201,6 +203,9 @@ module tb_yf_gang_regs;
         if (clear[c] && !cause_event[c] && model_status[c]) cause_cleared[c]++;
       end
       model_status = (model_status & ~clear) | cause_event;
+
+      check(enable_next == model_enable, $sformatf(
+            "next GANG.ENABLE %0b, expected %0b", enable_next, model_enable));
     end
   end
 
