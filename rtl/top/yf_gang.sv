@@ -179,8 +179,6 @@ module yf_gang
   logic                            partner_rx_valid_r;
   gang_rx_xchg_t                   partner_rx_data_r;
   logic                            partner_row_valid_r;
-  logic          [ROW_COUNT_W-1:0] partner_row_ones_r;
-  logic          [ROW_COUNT_W-1:0] partner_row_zeros_r;
 
   // only CTRL.MODE of the configuration is a pair field
   logic                            unused_config;
@@ -263,10 +261,8 @@ module yf_gang
   end
 
   always_ff @(posedge i_clk) begin
-    partner_tx_data_r   <= i_link.tx_data;
-    partner_rx_data_r   <= i_link.rx_data;
-    partner_row_ones_r  <= i_link.row_ones;
-    partner_row_zeros_r <= i_link.row_zeros;
+    partner_tx_data_r <= i_link.tx_data;
+    partner_rx_data_r <= i_link.rx_data;
   end
 
   // ===========================================================================
@@ -397,11 +393,23 @@ module yf_gang
   // Group j is exchanged when j and the frame beat differ in parity, apart
   // from the FAW and pad groups of the first beat. Both halves use the slot
   // floor(j/2).
-  logic [GANG_GROUPS-1:0] tx_exchanged;
-
-  always_comb begin
+  function automatic logic [GANG_GROUPS-1:0] exchanged_groups(input logic odd, input logic first);
     for (int unsigned j = 0; j < GANG_GROUPS; j++) begin
-      tx_exchanged[j] = (tx_odd_2_r != j[0]) && !(tx_first_2_r && j < GANG_PAD_GROUPS);
+      exchanged_groups[j] = (odd != j[0]) && !(first && j < GANG_PAD_GROUPS);
+    end
+  endfunction
+
+  // The group flags are registered from the first stage, so that they equal
+  // the rule on tx_odd_2_r and tx_first_2_r in every cycle and each drives
+  // only the selects of its own group. They carry keep, because synthesis
+  // joins the flags of groups that share a rule.
+  (* keep *) logic [GANG_GROUPS-1:0] tx_exchanged_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_exchanged_r <= exchanged_groups(1'b0, 1'b0);
+    end else begin
+      tx_exchanged_r <= exchanged_groups(tx_odd_1_r, tx_first_1_r);
     end
   end
 
@@ -409,7 +417,7 @@ module yf_gang
     o_tx_line = tx_line_2_r;
     for (int unsigned j = 0; j < GANG_GROUPS; j++) begin
       for (int unsigned b = 0; b < GANG_GROUP_W; b++) begin
-        if (tx_exchanged[j]) begin
+        if (tx_exchanged_r[j]) begin
           o_tx_line[line_bit(GANG_GROUP_W*j+b)] = partner_tx_data_r[j/2][b];
         end
       end
@@ -524,8 +532,12 @@ module yf_gang
   logic [ ROW_COUNT_W-1:0] row_zeros_2_r;
   logic [SLOT_COUNT_W-1:0] row_uncorrectable_1_r;
   logic [SLOT_COUNT_W-1:0] row_uncorrectable_2_r;
+  logic [ ROW_COUNT_W-1:0] row_ones_2_nxt;
+  logic [ ROW_COUNT_W-1:0] row_zeros_2_nxt;
   logic [ ROW_COUNT_W-1:0] partner_ones;
   logic [ ROW_COUNT_W-1:0] partner_zeros;
+  logic [ ROW_COUNT_W-1:0] pair_ones_r;
+  logic [ ROW_COUNT_W-1:0] pair_zeros_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -551,8 +563,19 @@ module yf_gang
     end
   end
 
-  assign partner_ones        = partner_row_valid_r ? partner_row_ones_r : '0;
-  assign partner_zeros       = partner_row_valid_r ? partner_row_zeros_r : '0;
+  // The pair sums are registered from the values that the own and partner
+  // count registers load, so that they equal the sums of those registers in
+  // every cycle and no adder lies in front of the outputs. A reset clears the
+  // partner flag, so it drops the partner count here too.
+  assign row_ones_2_nxt  = row_valid_1_r ? row_ones_1_r : row_ones_2_r;
+  assign row_zeros_2_nxt = row_valid_1_r ? row_zeros_1_r : row_zeros_2_r;
+  assign partner_ones    = (i_rst_n && i_link.row_valid) ? i_link.row_ones : '0;
+  assign partner_zeros   = (i_rst_n && i_link.row_valid) ? i_link.row_zeros : '0;
+
+  always_ff @(posedge i_clk) begin
+    pair_ones_r  <= row_ones_2_nxt + partner_ones;
+    pair_zeros_r <= row_zeros_2_nxt + partner_zeros;
+  end
 
   // The counts follow o_gang only after five cycles without a row pair, so a
   // change of GANG.ENABLE neither drops a row pair nor brings two closer than
@@ -576,8 +599,8 @@ module yf_gang
   end
 
   assign o_row_valid         = count_gang_r ? row_valid_2_r : i_row_valid;
-  assign o_row_ones          = count_gang_r ? row_ones_2_r + partner_ones : i_row_ones;
-  assign o_row_zeros         = count_gang_r ? row_zeros_2_r + partner_zeros : i_row_zeros;
+  assign o_row_ones          = count_gang_r ? pair_ones_r : i_row_ones;
+  assign o_row_zeros         = count_gang_r ? pair_zeros_r : i_row_zeros;
   assign o_row_uncorrectable = count_gang_r ? row_uncorrectable_2_r : i_row_uncorrectable;
 
   // ===========================================================================
@@ -639,6 +662,11 @@ module yf_gang
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       gang_enable && !enable_r |-> !gang_dec_beat)
   else $error("yf_gang: pair beat when the gang is enabled, decoder flush lost");
+
+  a_tx_exchanged_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tx_exchanged_r == exchanged_groups(tx_odd_2_r, tx_first_2_r))
+  else $error("yf_gang: exchanged group flags differ from the frame beat");
 
   a_tx_first_even :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
