@@ -270,27 +270,48 @@ module yf_gang
   // ===========================================================================
   // A role change of a formed pair breaks it for a cycle, so that no direction
   // runs across a change of o_secondary, even when both roles swap at once.
-  logic pair_ready;
-  logic role_change;
-  logic formed_r;
-  logic own_primary_r;
-  logic partner_primary_r;
+  typedef struct packed {
+    logic formed;
+    logic tx_run;
+    logic rx_run;
+  } pair_state_t;
 
-  assign pair_ready = own_2_r.present && partner_r.present && own_2_r.braided &&
-      partner_r.braided && (own_2_r.primary != partner_r.primary);
-  assign role_change = formed_r &&
-      ((own_2_r.primary != own_primary_r) || (partner_r.primary != partner_primary_r));
+  function automatic pair_state_t pair_state(input pair_record_t own, input pair_record_t partner,
+                                             input logic formed_before,
+                                             input logic own_primary_before,
+                                             input logic partner_primary_before);
+    logic ready;
+    logic role_change;
 
-  assign formed = pair_ready && !role_change;
-  assign pair_tx_run = formed && own_2_r.tx && partner_r.tx;
-  assign pair_rx_run = formed && own_2_r.rx && partner_r.rx;
+    ready = own.present && partner.present && own.braided && partner.braided &&
+        (own.primary != partner.primary);
+    role_change = formed_before &&
+        ((own.primary != own_primary_before) || (partner.primary != partner_primary_before));
+    pair_state.formed = ready && !role_change;
+    pair_state.tx_run = pair_state.formed && own.tx && partner.tx;
+    pair_state.rx_run = pair_state.formed && own.rx && partner.rx;
+  endfunction
+
+  // The state is registered from the values that the pair records load, so
+  // that it equals the rule on own_2_r and partner_r in every cycle and the
+  // direction runs leave the unit through a few gates only.
+  pair_state_t pair_state_r;
+  logic        formed_r;
+  logic        own_primary_r;
+  logic        partner_primary_r;
+
+  assign formed      = pair_state_r.formed;
+  assign pair_tx_run = pair_state_r.tx_run;
+  assign pair_rx_run = pair_state_r.rx_run;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pair_state_r      <= '0;
       formed_r          <= 1'b0;
       own_primary_r     <= 1'b0;
       partner_primary_r <= 1'b0;
     end else begin
+      pair_state_r      <= pair_state(own_1_r, partner_nxt, formed, own_2_r.primary, partner_r.primary);
       formed_r          <= formed;
       own_primary_r     <= own_2_r.primary;
       partner_primary_r <= partner_r.primary;
@@ -309,31 +330,39 @@ module yf_gang
   // this instance after its partner.
   localparam int unsigned ENABLE_STOP_CYCLES = 4;
 
+  // The stop is registered from the next values of GANG.ENABLE, enable_r and
+  // the stop counter, so that it equals their rule in every cycle.
   logic                                    enable_r;
-  logic                                    enable_stop;
-  logic [$clog2(ENABLE_STOP_CYCLES+1)-1:0] enable_stop_r;
+  logic                                    enable_stop_r;
+  logic [$clog2(ENABLE_STOP_CYCLES+1)-1:0] enable_count_r;
+  logic [$clog2(ENABLE_STOP_CYCLES+1)-1:0] enable_count_nxt;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enable_r      <= 1'b0;
-      enable_stop_r <= '0;
-    end else begin
-      enable_r <= gang_enable;
-      if (enable_r && !gang_enable) begin
-        enable_stop_r <= ($bits(enable_stop_r))'(ENABLE_STOP_CYCLES - 1);
-      end else if (enable_stop_r != '0) begin
-        enable_stop_r <= enable_stop_r - 1'b1;
-      end
+  always_comb begin
+    enable_count_nxt = enable_count_r;
+    if (enable_r && !gang_enable) begin
+      enable_count_nxt = ($bits(enable_count_r))'(ENABLE_STOP_CYCLES - 1);
+    end else if (enable_count_r != '0) begin
+      enable_count_nxt = enable_count_r - 1'b1;
     end
   end
 
-  assign enable_stop   = (gang_enable != enable_r) || (enable_stop_r != '0);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r       <= 1'b0;
+      enable_count_r <= '0;
+      enable_stop_r  <= 1'b0;
+    end else begin
+      enable_r       <= gang_enable;
+      enable_count_r <= enable_count_nxt;
+      enable_stop_r  <= (gang_enable_next != gang_enable) || (enable_count_nxt != '0);
+    end
+  end
 
   assign o_gang        = gang_enable;
   assign o_secondary   = !own_2_r.primary;
-  assign o_tx_run      = !enable_stop && (o_gang ? pair_tx_run : i_tx_run);
-  assign o_rx_line_run = !enable_stop && i_rx_run && (!o_gang || formed);
-  assign o_rx_run      = !enable_stop && (o_gang ? pair_rx_run : i_rx_run);
+  assign o_tx_run      = !enable_stop_r && (o_gang ? pair_tx_run : i_tx_run);
+  assign o_rx_line_run = !enable_stop_r && i_rx_run && (!o_gang || formed);
+  assign o_rx_run      = !enable_stop_r && (o_gang ? pair_rx_run : i_rx_run);
   assign o_count_clear = o_gang;
 
   // ===========================================================================
@@ -487,13 +516,13 @@ module yf_gang
   // ===========================================================================
   // Decoder input select
   // ===========================================================================
-  // The LLR select is held in copies of GANG.ENABLE, one per 32 output bits,
+  // The LLR select is held in copies of GANG.ENABLE, one per 8 output bits,
   // which load the next value of the field and so equal o_gang in every
   // cycle. The field register alone drove all 4,960 selects through a buffer
   // tree that left the output budget short. The copies carry keep, because
   // synthesis joins registers that are equal from reset on.
   localparam int unsigned DEC_LLR_W     = $bits(brd_lane_llr_t);
-  localparam int unsigned SELECT_SPAN   = 32;
+  localparam int unsigned SELECT_SPAN   = 8;
   localparam int unsigned SELECT_COPIES = (DEC_LLR_W + SELECT_SPAN - 1) / SELECT_SPAN;
 
   (* keep *) logic [SELECT_COPIES-1:0] dec_select_r;
@@ -652,6 +681,16 @@ module yf_gang
   a_dec_flush_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_dec_flush && o_dec_beat))
   else $error("yf_gang: decoder flush with a beat");
+
+  a_pair_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pair_state_r == pair_state(own_2_r, partner_r, formed_r, own_primary_r, partner_primary_r))
+  else $error("yf_gang: registered pair state differs from the pair records");
+
+  a_enable_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enable_stop_r == ((gang_enable != enable_r) || (enable_count_r != '0)))
+  else $error("yf_gang: registered stop differs from GANG.ENABLE and its counter");
 
   a_select_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
