@@ -276,7 +276,19 @@ module yf_gang
     logic rx_run;
   } pair_state_t;
 
-  function automatic pair_state_t pair_state(input pair_record_t own, input pair_record_t partner,
+  // flags of a pair record, without its line fields
+  typedef struct packed {
+    logic present;
+    logic primary;
+    logic braided;
+    logic tx;
+    logic rx;
+  } pair_flags_t;
+
+  localparam int unsigned RECORD_W = $bits(pair_record_t);
+  localparam int unsigned LINE_W   = $bits(line_record_t);
+
+  function automatic pair_state_t pair_state(input pair_flags_t own, input pair_flags_t partner,
                                              input logic formed_before,
                                              input logic own_primary_before,
                                              input logic partner_primary_before);
@@ -311,7 +323,8 @@ module yf_gang
       own_primary_r     <= 1'b0;
       partner_primary_r <= 1'b0;
     end else begin
-      pair_state_r      <= pair_state(own_1_r, partner_nxt, formed, own_2_r.primary, partner_r.primary);
+      pair_state_r <= pair_state(own_1_r[RECORD_W-1:LINE_W], partner_nxt[RECORD_W-1:LINE_W], formed,
+                                 own_2_r.primary, partner_r.primary);
       formed_r          <= formed;
       own_primary_r     <= own_2_r.primary;
       partner_primary_r <= partner_r.primary;
@@ -684,7 +697,10 @@ module yf_gang
 
   a_pair_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pair_state_r == pair_state(own_2_r, partner_r, formed_r, own_primary_r, partner_primary_r))
+      pair_state_r == pair_state(
+      own_2_r[RECORD_W-1:LINE_W], partner_r[RECORD_W-1:LINE_W], formed_r, own_primary_r,
+      partner_primary_r
+  ))
   else $error("yf_gang: registered pair state differs from the pair records");
 
   a_enable_stop :
