@@ -45,9 +45,13 @@ PNR_MEMORY   ?= 8589934592
 PNR_TIMEOUT  ?= 7200
 PNR_EQ_WALL  ?= 3600
 
-# Units that need more address space than the default, for their layout or
-# their proof. make pnr runs one unit at a time.
+# Units that need more address space or time than the default, for their
+# layout or their proof. make pnr runs one unit at a time, so a single unit
+# may take up to 20 GiB of the 24 GiB machine.
 PNR_MEMORY_yf_stc_win_arrival         := 15032385536
+PNR_MEMORY_yf_stc_win_final           := 15032385536
+PNR_MEMORY_yf_stc_win_banks           := 15032385536
+PNR_MEMORY_yf_stc_win_decode          := 21474836480
 PNR_MEMORY_yf_brd_win_soft            := 15032385536
 PNR_MEMORY_yf_brd_win_soft.decisions  := 15032385536
 
@@ -58,8 +62,12 @@ PNR_MEMORY_yf_brd_win_soft.decisions  := 15032385536
 # and the routed netlist against the synthesized one.
 PNR_KEEP_yf_rxfrm_corr := yf_rxfrm_corr_slice
 
-PNR_UNIT_MEMORY = $(or $(PNR_MEMORY_$*),$(PNR_MEMORY))
-PNR_LIMIT       = prlimit --as=$(PNR_UNIT_MEMORY) timeout $(PNR_TIMEOUT)
+PNR_TIMEOUT_yf_stc_win_final  := 10800
+PNR_TIMEOUT_yf_stc_win_decode := 14400
+
+PNR_UNIT_MEMORY  = $(or $(PNR_MEMORY_$*),$(PNR_MEMORY))
+PNR_UNIT_TIMEOUT = $(or $(PNR_TIMEOUT_$*),$(PNR_TIMEOUT))
+PNR_LIMIT        = prlimit --as=$(PNR_UNIT_MEMORY) timeout $(PNR_UNIT_TIMEOUT)
 
 # The synthesis libraries and file list rules of synth.mk are shared.
 PNR_LIBS = $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(SYNTH_MACRO_LIBS)
