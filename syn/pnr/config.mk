@@ -42,7 +42,14 @@ PNR_MACROS = \
 export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# The 160 macros of the staircase banks bring all 512 data pins out on one
+# edge, and with the default halo the macro placer found far too few tracks
+# between them. They get wide gaps beside each macro for the wires to leave
+# and narrower ones above and below, where no pins lie.
+PNR_MACRO_HALO_yf_stc_win_banks = 10 5
+
+export MACRO_PLACE_HALO = $(or $(PNR_MACRO_HALO_$(DESIGN_NAME)),2 2)
 
 # =============================================================================
 # Corners
@@ -57,12 +64,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # =============================================================================
 # Floorplan and placement
 # =============================================================================
-# Units whose pins need a larger die than their cells take a lower
-# utilisation from this table.
+# Units whose pins or macro wires need a larger die than their cells take a
+# lower utilisation from this table.
 PNR_UTILIZATION_yf_brd_win_stage4 = 16
 PNR_UTILIZATION_yf_gang           = 35
 PNR_UTILIZATION_yf_brd_win_soft   = 12
 PNR_UTILIZATION_yf_brd_win_banks  = 30
+PNR_UTILIZATION_yf_stc_win_banks  = 30
+PNR_UTILIZATION_yf_stc_win_final  = 45
 
 # A die four times as high as it is wide has a quarter more edge than a
 # square of the same area. The clock pin of such a die is held halfway up
@@ -74,6 +83,10 @@ PNR_ASPECT_RATIO_yf_brd_win_banks = 4
 # On a die sized by its pins the cells are spread, not packed around the
 # middle, so that the wires from the pins enter the logic gradually.
 PNR_PLACE_DENSITY_yf_brd_win_soft = 0.35
+
+# A unit that needs many hold cells after the clock tree is placed more
+# loosely, so that the repair finds rows with room beside its registers.
+PNR_PLACE_DENSITY_yf_stc_win_final = 0.50
 
 export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(DESIGN_NAME)),50)
 export CORE_ASPECT_RATIO  = $(or $(PNR_ASPECT_RATIO_$(DESIGN_NAME)),1)
@@ -90,6 +103,24 @@ endif
 # Hold is repaired on estimated wires, and routing can take a few ps back, so
 # the repairs aim at 5 ps of hold slack.
 export HOLD_SLACK_MARGIN = 5
+
+# The staircase final and decode parts take some 8,000 and 16,000 inputs into
+# registers through little or no logic. Behind a tree like that of the final
+# part (222 to 266 ps at BC) each of these ends wants its own chain of hold
+# cells. The platform keeps every cell of fractional drive out of the repair,
+# the hold buffers HB1xp67 to HB4xp67 among them, which leaves BUFx2 at under
+# half their delay per area. The units of this table get the platform's list
+# without the hold buffers. It is an override, because the platform sets its
+# own list after this file is read.
+PNR_HOLD_BUFFERS_yf_stc_win_final  = 1
+PNR_HOLD_BUFFERS_yf_stc_win_decode = 1
+
+ifeq ($(PNR_HOLD_BUFFERS_$(DESIGN_NAME)),1)
+  override export DONT_USE_CELLS = \
+    *x1p*_ASAP7* A*xp*_ASAP7* HA*xp*_ASAP7* I*xp*_ASAP7* M*xp*_ASAP7* \
+    N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* SDF* ICG*
+  export PRE_CTS_TCL = $(PNR_SETTINGS)hold_buffers.tcl
+endif
 
 # =============================================================================
 # Pins
