@@ -39,8 +39,9 @@ PNR_MACROS = \
   fakeram_32x46 fakeram_64x20 fakeram_64x22 fakeram_256x64 fakeram_256x128 fakeram_512x8 \
   fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
-export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(PNR_BLOCK_LEFS)
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_GDS   = $(PNR_BLOCK_GDS)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # The 160 macros of the staircase banks bring all 512 data pins out on one
@@ -52,14 +53,35 @@ PNR_MACRO_HALO_yf_stc_win_banks = 10 5
 export MACRO_PLACE_HALO = $(or $(PNR_MACRO_HALO_$(DESIGN_NAME)),2 2)
 
 # =============================================================================
+# Blocks
+# =============================================================================
+# A unit that holds other units takes them as blocks from their own layouts,
+# with an abstract LEF, a timing model per corner and the final GDS of each,
+# given by the make call. The macro placer cannot put the pins of such a
+# block on the tracks, so each unit with blocks places them itself by the
+# script of this table. Its power grid leaves the supply pins of the blocks
+# alone (pdn_blocks.tcl).
+PNR_BLOCK_LEFS    ?=
+PNR_BLOCK_LIBS_WC ?=
+PNR_BLOCK_LIBS_BC ?=
+PNR_BLOCK_GDS     ?=
+
+PNR_BLOCK_PLACEMENT_yf_rxfrm = $(PNR_SETTINGS)rxfrm_blocks.tcl
+
+ifneq ($(strip $(PNR_BLOCK_LEFS)),)
+  export MACRO_PLACEMENT_TCL = $(PNR_BLOCK_PLACEMENT_$(DESIGN_NAME))
+  export PDN_TCL             = $(PNR_SETTINGS)pdn_blocks.tcl
+endif
+
+# =============================================================================
 # Corners
 # =============================================================================
 # Setup and hold are signed off at both corners. The macros have one Liberty
 # file for both.
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_LIBS_BC)
 
 # =============================================================================
 # Floorplan and placement
