@@ -25,7 +25,7 @@ PNR_PARAMETERS_yf_brd_win_soft.decisions := -G DECISIONS=1
 PNR_PARAMETERS_yf_brd_win_hard.stage5    := -G MERGE_FRONT=0 -G MERGE_COLUMN=1
 
 PNR_UNITS ?= \
-  yf_siso yf_bch_hd_word $(PNR_RXFRM_PARTS) yf_txfrm yf_ingress yf_regs \
+  yf_siso yf_bch_hd_word $(PNR_RXFRM_PARTS) yf_rxfrm.shell yf_txfrm yf_ingress yf_regs \
   yf_egress yf_ham_sd yf_bch_hd_stc yf_brd_enc yf_stc_enc yf_gang \
   $(PNR_STC_WIN_PARTS) $(PNR_BRD_WIN_PARTS)
 
@@ -65,6 +65,21 @@ PNR_KEEP_yf_rxfrm_corr := yf_rxfrm_corr_slice
 PNR_TIMEOUT_yf_stc_win_final  := 10800
 PNR_TIMEOUT_yf_stc_win_decode := 14400
 
+# Units laid out around other units as blocks. Each block comes from its
+# own layout in this build, as an abstract LEF, a timing model per corner
+# and its final GDS, which make pnr-abstract-<block> writes from the final
+# design. Synthesis takes the blocks as cells of their slow models, and the
+# routed shell is proved against its source with the blocks as boxes. The
+# blocks must therefore come earlier in PNR_UNITS.
+PNR_BLOCKS_yf_rxfrm.shell := $(PNR_RXFRM_PARTS)
+
+PNR_BLOCK_DIR   = $(abspath $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base)
+PNR_BLOCK_FILES = $(foreach block,$(PNR_BLOCKS_$*),$(call PNR_BLOCK_DIR,$(block))/$(block)$(1))
+PNR_BLOCK_GDS   = $(foreach block,$(PNR_BLOCKS_$*),$(call PNR_BLOCK_DIR,$(block))/6_final.gds)
+PNR_BLOCK_VIEWS = PNR_BLOCK_LEFS="$(call PNR_BLOCK_FILES,.lef)" \
+  PNR_BLOCK_LIBS_WC="$(call PNR_BLOCK_FILES,_WC.lib)" PNR_BLOCK_LIBS_BC="$(call PNR_BLOCK_FILES,_BC.lib)" \
+  PNR_BLOCK_GDS="$(PNR_BLOCK_GDS)"
+
 PNR_UNIT_MEMORY  = $(or $(PNR_MEMORY_$*),$(PNR_MEMORY))
 PNR_UNIT_TIMEOUT = $(or $(PNR_TIMEOUT_$*),$(PNR_TIMEOUT))
 PNR_LIMIT        = prlimit --as=$(PNR_UNIT_MEMORY) timeout $(PNR_UNIT_TIMEOUT)
@@ -72,9 +87,10 @@ PNR_LIMIT        = prlimit --as=$(PNR_UNIT_MEMORY) timeout $(PNR_UNIT_TIMEOUT)
 # The synthesis libraries and file list rules of synth.mk are shared.
 PNR_LIBS = $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS)) $(SYNTH_MACRO_LIBS)
 
-# One synthesis run: top, further flags, stages, netlist and log
+# One synthesis run: top, further flags, stages, netlist, log and the
+# timing models of any blocks, which are read after the libraries
 PNR_SYNTH = status=0; \
-  $(PNR_LIMIT) gatesyn --top $(1) $(2) $(addprefix --lib ,$(PNR_LIBS)) \
+  $(PNR_LIMIT) gatesyn --top $(1) $(2) $(addprefix --lib ,$(PNR_LIBS) $(6)) \
     --sdc syn/yf_unit.sdc --same-polarity --reset $(SYNTH_RESET) --figures 'pin_trees $(SYNTH_PIN_TREES)' \
     --threads $(PNR_THREADS) --stages $(3) -o $(4) -F $(PNR_FILES) > $(5) 2>&1 || status=$$?; \
   if (( status != 0 )) || grep -q '^ERROR' $(5); then \
@@ -114,7 +130,12 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	  test -f $$file || { echo "pnr: missing $$file"; exit 1; }; done
 	@dir=$(PNR_BUILD)/$*; rm -rf $$dir; mkdir -p $$dir/synth $$dir/eq/in; \
 	date +%s > $$dir/start.txt; \
-	echo "pnr: $* from $(PNR_FILES)$(if $(PNR_PARAMETERS_$*), with $(PNR_PARAMETERS_$*))"
+	echo "pnr: $* from $(PNR_FILES)$(if $(PNR_PARAMETERS_$*), with $(PNR_PARAMETERS_$*))$(if $(PNR_BLOCKS_$*), with the blocks $(PNR_BLOCKS_$*))"
+
+	@# Blocks from their own layouts
+	@for block in $(PNR_BLOCKS_$*); do \
+	  $(MAKE) --no-print-directory pnr-abstract-$$block || { echo "pnr: FAILED, no views of the block $$block"; exit 1; }; \
+	done
 
 	@# Synthesis with the unit constraints, keeping the stages for the proof.
 	@# A kept module is built alone first, and the unit then around it as a box.
@@ -122,7 +143,7 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	for module in $(PNR_KEEP_$*); do \
 	  $(call PNR_SYNTH,$$module,,$$dir/eq/stages/$$module,$$dir/synth/$$module.v,$$dir/synth/$$module.log); \
 	done; \
-	$(if $(PNR_KEEP_$*),$(call PNR_SYNTH,$(PNR_MODULE),$(PNR_PARAMETERS_$*) $(addprefix --blackbox ,$(PNR_KEEP_$*)),$$dir/eq/stages/$(PNR_MODULE),$$dir/synth/shell.v,$$dir/synth/synth.log),$(call PNR_SYNTH,$(PNR_MODULE),$(PNR_PARAMETERS_$*),$$dir/eq/in/stages,$$dir/synth/$(PNR_MODULE).v,$$dir/synth/synth.log))
+	$(if $(PNR_BLOCKS_$*),$(call PNR_SYNTH,$(PNR_MODULE),$(PNR_PARAMETERS_$*),$$dir/synth/stages,$$dir/synth/$(PNR_MODULE).v,$$dir/synth/synth.log,$(call PNR_BLOCK_FILES,_WC.lib)),$(if $(PNR_KEEP_$*),$(call PNR_SYNTH,$(PNR_MODULE),$(PNR_PARAMETERS_$*) $(addprefix --blackbox ,$(PNR_KEEP_$*)),$$dir/eq/stages/$(PNR_MODULE),$$dir/synth/shell.v,$$dir/synth/synth.log),$(call PNR_SYNTH,$(PNR_MODULE),$(PNR_PARAMETERS_$*),$$dir/eq/in/stages,$$dir/synth/$(PNR_MODULE).v,$$dir/synth/synth.log)))
 
 	@# The shell names the parameters of each box, which the reader of the
 	@# flow refuses. They are taken off, and the proof of each kept module
@@ -141,7 +162,7 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_MODULE) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD))/$*/synth/$(PNR_MODULE).v \
 	  WORK_HOME=$(abspath $(PNR_BUILD))/$*/flow \
-	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) \
+	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) $(if $(PNR_BLOCKS_$*),$(PNR_BLOCK_VIEWS)) \
 	  > $$dir/flow.log 2>&1 || status=$$?; \
 	if (( status != 0 )); then \
 	  tail -30 $$dir/flow.log; echo "pnr: FAILED, layout of $* with exit status $$status ($$dir/flow.log)"; exit 1; fi
@@ -156,7 +177,7 @@ pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	  | tee $$dir/pnr_report.txt || signoff=1; \
 	echo $$signoff > $$dir/signoff.txt; \
 	rm -f $$dir/eq/proof.txt $$dir/eq/proof_status.txt
-	@$(if $(PNR_KEEP_$*),$(PNR_PROOF_KEPT),$(PNR_PROOF_FLAT))
+	@$(if $(PNR_BLOCKS_$*),$(PNR_PROOF_BLOCKS),$(if $(PNR_KEEP_$*),$(PNR_PROOF_KEPT),$(PNR_PROOF_FLAT)))
 	@dir=$(PNR_BUILD)/$*; signoff=$$(cat $$dir/signoff.txt); \
 	test -s $$dir/eq/proof_status.txt || { echo "pnr: FAILED, the proof of $* left no status"; exit 1; }; \
 	proof=$$(cat $$dir/eq/proof_status.txt); \
@@ -164,6 +185,42 @@ pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	echo "pnr: $* signoff $$( (( signoff )) && echo FAILED || echo passed), $$(cat $$dir/eq/proof.txt), $$seconds s in all" \
 	  | tee $$dir/result.txt; \
 	(( signoff == 0 && proof == 0 ))
+
+# =============================================================================
+# Block views
+# =============================================================================
+# The stock flow writes the abstract LEF and one timing model per corner of
+# CORNERS from the final design, its SDC and its extracted parasitics, with
+# the clocks propagated. The arcs of a model then carry the latency of the
+# clock tree inside the block, and its clock tree path groups give that
+# latency to the tree builder of the parent.
+pnr-abstract-%: PNR_MODULE = $(firstword $(subst ., ,$*))
+pnr-abstract-%:
+	@dir=$(PNR_BUILD)/$*; results=$(call PNR_BLOCK_DIR,$*); \
+	for file in $$results/6_final.odb $$results/6_final.sdc $$results/6_final.spef $$results/6_final.gds \
+	            $$dir/synth/$(PNR_MODULE).v; do \
+	  test -f $$file || { echo "pnr: FAILED, no final layout of $* ($$file is missing)"; exit 1; }; done; \
+	if [[ -f $$dir/result.txt ]]; then echo "pnr: block $$(sed 's/^pnr: //' $$dir/result.txt)"; \
+	else echo "pnr: block $* has no result line of its own run"; fi; \
+	rm -f $$results/$(PNR_MODULE).lef $$results/$(PNR_MODULE)_WC.lib $$results/$(PNR_MODULE)_BC.lib; \
+	status=0; \
+	$(PNR_LIMIT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile do-generate_abstract \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_MODULE) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD))/$*/synth/$(PNR_MODULE).v \
+	  WORK_HOME=$(abspath $(PNR_BUILD))/$*/flow \
+	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) \
+	  > $$dir/abstract.log 2>&1 || status=$$?; \
+	if (( status != 0 )); then \
+	  tail -20 $$dir/abstract.log; echo "pnr: FAILED, views of $* with exit status $$status ($$dir/abstract.log)"; exit 1; fi; \
+	test -s $$results/$(PNR_MODULE).lef || { echo "pnr: FAILED, no abstract of $*"; exit 1; }; \
+	for corner in WC BC; do \
+	  lib=$$results/$(PNR_MODULE)_$$corner.lib; \
+	  grep -qE '^ *cell *\( *"?$(PNR_MODULE)"? *\)' $$lib 2> /dev/null \
+	    || { echo "pnr: FAILED, no cell $(PNR_MODULE) in the $$corner model of $*"; exit 1; }; \
+	  grep -q 'max_clock_tree_path' $$lib \
+	    || { echo "pnr: FAILED, the $$corner model of $* has no clock tree latency"; exit 1; }; \
+	done; \
+	echo "pnr: views of $* in $$results"
 
 # =============================================================================
 # Proofs
@@ -206,6 +263,26 @@ if (( unknown > 0 )); then \
 ( cd $$dir/eq && prlimit --as=$(PNR_UNIT_MEMORY) $(PNR_EQ_TOOL) --config job.yaml > run.log 2>&1 ) || proof=$$?; \
 grep -E 'Verdict' $$dir/eq/run.log || tail -5 $$dir/eq/run.log; \
 echo "proof exit $$proof" > $$dir/eq/proof.txt; \
+echo $$proof > $$dir/eq/proof_status.txt
+endef
+
+# A unit with blocks is proved whole, routed netlist against a reference of
+# the source in which the blocks are boxes, with the inner stages of its
+# synthesis as hints (equiv-one of equiv.mk). The box names are paired on
+# instance lines that end with the bracket, so the head of each block
+# instance of the routed netlist is put on a line of its own.
+define PNR_PROOF_BLOCKS
+dir=$(PNR_BUILD)/$*; proof=0; \
+netlist=$$(ls $$dir/flow/results/*/$(PNR_MODULE)/base/6_final.v); \
+awk -v blocks="$(PNR_BLOCKS_$*)" 'BEGIN { count = split(blocks, list, " "); for (i = 1; i <= count; i++) block[list[i]] = 1 } \
+  ($$1 in block) && $$3 ~ /^\(/ { head = $$1 " " $$2; sub(/^[^(]*\(/, ""); print "  " head " ("; print "    " $$0; heads++; next } \
+  { print } END { print "pnr: " heads + 0 " block instances in the routed netlist" > "/dev/stderr" }' $$netlist > $$dir/eq/net.v; \
+gated=$$(grep -c '^ *ICG' $$dir/eq/net.v || true); \
+$(MAKE) --no-print-directory equiv-one EQUIV_TOP=$(PNR_MODULE) EQUIV_PARAMETERS="$(PNR_PARAMETERS_$*)" \
+  EQUIV_NETLIST=$$dir/eq/net.v EQUIV_STAGES=$$dir/synth/stages EQUIV_FILES=$(PNR_FILES) \
+  EQUIV_BOXES="$(PNR_BLOCKS_$*)" EQUIV_OUT=$$dir/eq/shell EQUIV_GATED=$$(( gated > 0 )) \
+  EQUIV_WALL=$(PNR_EQ_WALL) EQUIV_THREADS=$(PNR_THREADS) EQUIV_MEMORY=$(PNR_UNIT_MEMORY) || proof=$$?; \
+echo "proof with the blocks as boxes, $$(cat $$dir/eq/shell/result.txt 2> /dev/null || echo 'no result')" > $$dir/eq/proof.txt; \
 echo $$proof > $$dir/eq/proof_status.txt
 endef
 
