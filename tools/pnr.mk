@@ -191,7 +191,7 @@ pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 # =============================================================================
 # The stock flow writes the abstract LEF and one timing model per corner of
 # CORNERS from the final design, its SDC and its extracted parasitics, with
-# the clocks propagated. The arcs of a model then carry the latency of the
+# the clocks propagated, unless all three views are newer than the layout. The arcs of a model then carry the latency of the
 # clock tree inside the block, and its clock tree path groups give that
 # latency to the tree builder of the parent.
 pnr-abstract-%: PNR_MODULE = $(firstword $(subst ., ,$*))
@@ -202,14 +202,17 @@ pnr-abstract-%:
 	  test -f $$file || { echo "pnr: FAILED, no final layout of $* ($$file is missing)"; exit 1; }; done; \
 	if [[ -f $$dir/result.txt ]]; then echo "pnr: block $$(sed 's/^pnr: //' $$dir/result.txt)"; \
 	else echo "pnr: block $* has no result line of its own run"; fi; \
-	rm -f $$results/$(PNR_MODULE).lef $$results/$(PNR_MODULE)_WC.lib $$results/$(PNR_MODULE)_BC.lib; \
+	views="$$results/$(PNR_MODULE).lef $$results/$(PNR_MODULE)_WC.lib $$results/$(PNR_MODULE)_BC.lib"; \
+	fresh=1; for view in $$views; do [[ $$view -nt $$results/6_final.odb && $$view -nt $$results/6_final.spef ]] || fresh=0; done; \
 	status=0; \
+	if (( fresh )); then echo "pnr: views of $* are newer than its layout"; else \
+	rm -f $$views; \
 	$(PNR_LIMIT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile do-generate_abstract \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_MODULE) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD))/$*/synth/$(PNR_MODULE).v \
 	  WORK_HOME=$(abspath $(PNR_BUILD))/$*/flow \
 	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) \
-	  > $$dir/abstract.log 2>&1 || status=$$?; \
+	  > $$dir/abstract.log 2>&1 || status=$$?; fi; \
 	if (( status != 0 )); then \
 	  tail -20 $$dir/abstract.log; echo "pnr: FAILED, views of $* with exit status $$status ($$dir/abstract.log)"; exit 1; fi; \
 	test -s $$results/$(PNR_MODULE).lef || { echo "pnr: FAILED, no abstract of $*"; exit 1; }; \
