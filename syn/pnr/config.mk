@@ -87,13 +87,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(PNR_BLOCK_LIBS_B
 # Floorplan and placement
 # =============================================================================
 # Units whose pins or macro wires need a larger die than their cells take a
-# lower utilisation from this table.
+# lower utilisation from this table. The framer shell needs room for the
+# wires between its blocks and the edges.
 PNR_UTILIZATION_yf_brd_win_stage4 = 16
 PNR_UTILIZATION_yf_gang           = 35
 PNR_UTILIZATION_yf_brd_win_soft   = 12
 PNR_UTILIZATION_yf_brd_win_banks  = 30
 PNR_UTILIZATION_yf_stc_win_banks  = 30
 PNR_UTILIZATION_yf_stc_win_final  = 45
+PNR_UTILIZATION_yf_rxfrm          = 40
 
 # A die four times as high as it is wide has a quarter more edge than a
 # square of the same area. The clock pin of such a die is held halfway up

@@ -9,9 +9,12 @@
 set grid_x 1.728
 set grid_y 8.64
 
-# Room between a block and the core edge or another block, for the wires
-# that leave its pins (um)
-set channel 20.0
+# Room for the wires that leave the block pins (um). The edges beyond the
+# shifter and the word gearbox take the output registers and most of the
+# unit pins, so they get the widest margin.
+set channel       20.0
+set margin_input  40.0
+set margin_output 80.0
 
 set block [ord::get_db_block]
 set core  [$block getCoreArea]
@@ -52,9 +55,9 @@ proc put {name x y} {
 # =============================================================================
 # The correlator fills the lower left, with the finder and the lock to its
 # right along the bottom edge. The shifter takes the upper right, the word
-# gearbox sits below it on the right edge, and the pilot check to its left.
-set left   [expr {$core_left + $channel}]
-set bottom [expr {$core_bottom + $channel}]
+# gearbox sits below it, and the pilot check to its left.
+set left   [expr {$core_left + $margin_input}]
+set bottom [expr {$core_bottom + $margin_input}]
 
 put u_corr $left $bottom
 set corr_right [expr {$left + $width(u_corr)}]
@@ -62,11 +65,11 @@ set corr_right [expr {$left + $width(u_corr)}]
 put u_find [expr {$corr_right + $channel}] $bottom
 put u_lock [expr {$corr_right + $channel}] [expr {$bottom + $height(u_find) + $channel}]
 
-set shift_x [snap_down [expr {$core_right - $channel - $width(u_shift)}] $grid_x]
-set shift_y [snap_down [expr {$core_top - $channel - $height(u_shift)}] $grid_y]
+set shift_x [snap_down [expr {$core_right - $margin_output - $width(u_shift)}] $grid_x]
+set shift_y [snap_down [expr {$core_top - $margin_output - $height(u_shift)}] $grid_y]
 put u_shift $shift_x $shift_y
 
-set words_x [snap_down [expr {$core_right - $channel - $width(u_words)}] $grid_x]
+set words_x [snap_down [expr {$core_right - $margin_output - $width(u_words)}] $grid_x]
 set words_y [snap_down [expr {$shift_y - $channel - $height(u_words)}] $grid_y]
 put u_words $words_x $words_y
 
