@@ -73,6 +73,12 @@ PNR_TIMEOUT_yf_stc_win_decode := 14400
 # blocks must therefore come earlier in PNR_UNITS.
 PNR_BLOCKS_yf_rxfrm.shell := $(PNR_RXFRM_PARTS)
 
+# Further flow settings of one unit. The tree of the framer shell is built
+# without the insertion delays of its blocks: balanced on them, it clocked
+# the shell registers up to 740 ps after the edge at WC, which the hold of
+# the unit inputs and the paths into the correlator could not take.
+PNR_FLOW_yf_rxfrm.shell := CTS_ARGS=-no_insertion_delay
+
 PNR_BLOCK_DIR   = $(abspath $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base)
 PNR_BLOCK_FILES = $(foreach block,$(PNR_BLOCKS_$*),$(call PNR_BLOCK_DIR,$(block))/$(block)$(1))
 PNR_BLOCK_GDS   = $(foreach block,$(PNR_BLOCKS_$*),$(call PNR_BLOCK_DIR,$(block))/6_final.gds)
@@ -162,7 +168,7 @@ pnr-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_MODULE) \
 	  SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD))/$*/synth/$(PNR_MODULE).v \
 	  WORK_HOME=$(abspath $(PNR_BUILD))/$*/flow \
-	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) $(if $(PNR_BLOCKS_$*),$(PNR_BLOCK_VIEWS)) \
+	  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_CORES) $(if $(PNR_BLOCKS_$*),$(PNR_BLOCK_VIEWS)) $(PNR_FLOW_$*) \
 	  > $$dir/flow.log 2>&1 || status=$$?; \
 	if (( status != 0 )); then \
 	  tail -30 $$dir/flow.log; echo "pnr: FAILED, layout of $* with exit status $$status ($$dir/flow.log)"; exit 1; fi
