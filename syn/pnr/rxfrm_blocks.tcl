@@ -11,9 +11,10 @@ set grid_y 8.64
 
 # Room for the wires that leave the block pins (um). The edges beyond the
 # shifter and the word gearbox take the output registers and most of the
-# unit pins, so they get the widest margin. Some 12,000 nets leave the
-# shifter towards the word gearbox and the logic below, which a channel of
-# 20 um between them could not carry in global routing.
+# unit pins, so they get the widest margin. Some 13,000 nets cross the gap
+# below the shifter, and global routing ran out of tracks there with a
+# channel of 20 um as with 60 um. The pins of the parts are placed by their
+# own runs, around all four edges, so this plan does not route yet.
 set channel       60.0
 set margin_input  40.0
 set margin_output 80.0
