@@ -124,7 +124,9 @@ components were both decoded into other codewords.
        layout estimate of the staircase window misses by 228 ps on a path
        that the window shell meets by 390.1 ps. The hold figures are of
        ideal clocks, and the hold of the box ports in layout rests on the
-       skew between the blocks, which no run has measured.
+       skew between the blocks, which no run has measured. These
+       synthesis figures predate the output stages of the retimed units
+       (next items), and were not measured again.
    * - Whole-design timing
      - The whole design, timed by parts with every part and unit as a box of
        the port times of its own run, meets setup at the slow corner by
@@ -276,52 +278,59 @@ components were both decoded into other codewords.
        the flagged rows by about 10 percent in both variants. The rule is
        not specified.
    * - Layout
-     - Twenty-six units and window parts of ``make pnr`` were laid out with
-       the split port budgets and sign-off at both corners
-       (``syn/README.rst`` sections 9.3 to 9.6, ``make pnr-<unit>`` with the
-       settings of ``91d2f3a``). Every run routed every net with no router
-       violation, and 19 meet setup and hold at ``WC`` and ``BC`` with their
-       routed netlists proved equal to their RTL. Six miss setup at ``WC``
-       on an output that leaves logic after a register, which has 40
-       percent of the period less the latency of the unit's own tree:
-       ``yf_txfrm`` by 216.8 ps (pair exchange), ``yf_ham_sd`` by 110.8 ps
-       (118.4 ps in a second run on a smaller die), ``yf_bch_hd_stc`` by
-       12.2 ps (23.0 ps in the same way), ``yf_brd_win_stage4`` by 221.7 ps, ``yf_stc_win_arrival`` by
-       698.5 ps and ``yf_gang`` by 329.9 ps. ``yf_stc_win_arrival`` also
-       misses setup at ``BC`` by 84.8 ps and hold by 1.3 ps at ``WC`` and
-       41.3 ps at ``BC``, and ``yf_brd_win_stage4`` misses hold at ``BC``
-       by 3.9 ps on a path from port to port. These outputs would need a
-       register at the port or logic moved across it, which changes the
-       cycle timing of the port, and were not changed. The proof of the
-       flat routed netlist of ``yf_rxfrm_corr``, which meets all four
-       slacks, gave no answer within 3,600 s a second time. The minimum
-       input delay credited to ``yf_egress`` exceeds its routed tree less
-       its skew by 25.5 ps, more than its hold slack of 13.9 ps, so its
-       inputs may be short of hold in the block. Not laid out with any
-       budgets: the soft stages, whose 81,949 pins need a die of 684 um
-       alone (stage 3 stopped for memory in the clock tree stage), the
-       bank array of a braided lane (146,549 ports exceed the pin positions
-       of its die), and the banks, decode and final parts of the staircase
-       window (each stopped at the 8 GiB address space of a run). The logic
-       around the units (framer shell, lane shell, windows, decoders, top)
-       is laid out by no run, and ``make pnr`` as one target has not been
-       run. Minimum port delays at ``WC`` are those read from trees at
-       ``BC``.
+     - ``make pnr`` fails on eight of its 34 units (``syn/README.rst``
+       sections 9.5 to 9.7, ``make pnr-<unit>``). Of the 27 units laid out,
+       25 meet setup and hold at ``WC`` and ``BC``, route every net with no
+       router violation and have their routed netlists proved equal to
+       their RTL. ``yf_gang`` misses setup at ``WC`` by 71.3 ps and hold by
+       539.8 ps at ``WC`` and 316.5 ps at ``BC``, and ``yf_stc_win_final``
+       misses setup at ``WC`` by 69.1 ps through hold buffers on its
+       inputs. The framer shell ``yf_rxfrm.shell``, laid out around its
+       six parts as blocks, stops at global routing with 16.6 percent of
+       its die over capacity. The staircase banks did not finish global
+       placement in 46 minutes, and the staircase decode part was not run
+       again. The two braided soft stages and the braided bank array now
+       fit their pins, but stop in the hold repair of the clock tree stage
+       behind trees of 550 to 1,120 ps, which their pin-sized dies set.
+       The logic of the braided lane around its parts, the windows, the
+       decoders and the top are laid out by no run, and ``make pnr`` as
+       one target was not run. ``make synth`` was not run again after the
+       output stages of ``yf_txfrm``, ``yf_ham_sd``, ``yf_bch_hd_stc``,
+       ``yf_gang``, ``yf_stc_win_arrival`` and ``yf_brd_win_stage4`` moved
+       ahead of their registers, so its figures are those of the earlier
+       RTL. Minimum port delays at ``WC`` are those read from trees at
+       ``BC``. The minimum input delay credited to ``yf_egress`` exceeds
+       its routed tree less its skew by 25.5 ps, more than its hold slack
+       of 13.9 ps, so its inputs may be short of hold in the block.
    * - Gang shell layout
-     - ``yf_gang`` misses setup at ``WC`` by 329.9 ps and hold by 552.4 ps
-       at ``WC`` and 333.5 ps at ``BC`` in its third layout, the first with
-       the row of its own tree in the constraints and the split budgets
-       (``make pnr-yf_gang CORE_UTILIZATION=35``). Its two earlier layouts
-       missed hold at ``BC`` by 135.7 and 159.7 ps. Every run routed every
-       net without a violation and its routed netlist was proved equal to
-       the RTL. The clock pins of its 78 deskew macros are the earliest
-       sinks of its tree, about 164 ps ahead of the registers, so its
-       inputs are credited with -40.9 ps, and the partner link inputs,
-       which enter registers through one or two cells, need more delay
-       than the hold repair placed. The setup miss is the decoder input
-       select from the enable register to ``o_dec_llr``. A tree that gives
-       the macros the latency of the registers, and a register on the
-       decoder input select, would be the next steps.
+     - ``yf_gang`` misses setup at ``WC`` by 71.3 ps and hold by 539.8 ps
+       at ``WC`` and 316.5 ps at ``BC`` (``make pnr-yf_gang``). Its
+       registers are clocked 484 to 532 ps after the edge at ``WC`` on a
+       die set by its 78 deskew macros and its pins, so even an output
+       straight from a register misses. The clock pins of the macros are
+       the earliest sinks of its tree, 172.6 ps ahead of the latest
+       register at ``BC``, so its inputs are credited with -40.9 ps, and
+       the partner link inputs, which enter registers through one or two
+       cells, need more delay than the hold repair places before its
+       buffer limit. A tree built without the insertion delays of the
+       macros gave the same tree. The gang shell would be laid out with
+       its neighbours in a larger block.
+   * - Retimed unit outputs between valid beats
+     - The retimed output stages hold data registers without reset, so
+       some outputs differ from the earlier RTL in cycles in which their
+       valid is low: ``o_correct_mask`` of ``yf_bch_hd_stc`` is unknown
+       until its first word and then holds the last mask, where the
+       earlier RTL gave 0 in simulation, ``o_gang_line`` of ``yf_txfrm``
+       holds its last beat, or an unknown value after a reset, while
+       ``o_gang_valid`` is low, and
+       ``o_next_sign_tiles`` of ``yf_stc_win_arrival`` already holds the
+       signs of a waiting beat after a flush while no tile row is
+       complete. Every user reads them only with their valid. A
+       side-by-side run of the earlier and present units in 14 top-level
+       tests found no other difference at any port. A proof of each
+       present unit against the earlier one was not reached: the checker
+       gave no answer for four units and stopped on input sequences that
+       the units' own assertions refuse for the other two.
    * - Testbench delays by build
      - The bus-functional models draw from generators of their own, so the
        host and line streams are the same in every build, but the delays
@@ -510,16 +519,17 @@ components were both decoded into other codewords.
        1,870 s of the default budget of 2,400 s on ``775537b``, so that
        run on ``e25947d`` was given 3,600 s (``EQUIV_WALL``), of which it
        took 1,121 s. The flat correlator as one module gave no
-       verdict, synthesized or routed, so the flat netlists of ``make
-       synth-units`` and ``make pnr-yf_rxfrm_corr`` are not proved. The
+       verdict, synthesized or routed, so the flat netlist of ``make
+       synth-units`` is not proved, and the routed netlist of ``make
+       pnr-yf_rxfrm_corr`` is proved through its synthesized netlist. The
        lane was proved on ``47d9e27``, before stage 4 took the merge
        register of column 0 from the lane shell, and has not been proved
        again since. The top has not been proved, because its netlist
        holds every unit but the boxed parts flat. The proofs of units with
        a clock gate run without the control rule, so glitches and
-       crossings there are unchecked, and the references of
-       ``yf_rxfrm_lock`` and ``yf_brd_win_stage4`` hold unknown values, so
-       their proofs take unknown values as don't care.
+       crossings there are unchecked, and the reference of
+       ``yf_rxfrm_lock`` holds unknown values, so its proof takes unknown
+       values as don't care.
    * - Gate-level runs
      - The whole netlist has not run. The largest run that passed took the
        top netlist, its 16 ``yf_bch_hd_word``, ``yf_ham_sd`` and the 16
