@@ -197,9 +197,10 @@ pnr-check-%: $(call SYNTH_PLAIN,$(SYNTH_LIBS_SS))
 # =============================================================================
 # The stock flow writes the abstract LEF and one timing model per corner of
 # CORNERS from the final design, its SDC and its extracted parasitics, with
-# the clocks propagated, unless all three views are newer than the layout. The arcs of a model then carry the latency of the
-# clock tree inside the block, and its clock tree path groups give that
-# latency to the tree builder of the parent.
+# the clocks propagated, unless all three views are newer than the layout.
+# The arcs of a model then carry the latency of the clock tree inside the
+# block, and its clock tree path groups give that latency to the tree
+# builder of the parent.
 pnr-abstract-%: PNR_MODULE = $(firstword $(subst ., ,$*))
 pnr-abstract-%:
 	@dir=$(PNR_BUILD)/$*; results=$(call PNR_BLOCK_DIR,$*); \
