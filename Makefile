@@ -80,12 +80,14 @@ export YF_VERILATOR_MAKE                := $(VERILATOR_MAKE)
 # failure of the mutants. They take the first seeds as passed on the
 # unchanged copy, because make test-sim has just passed every test that a
 # mutant row names, unless ONLY selected some tests. The tests leave 6 GB
-# free while they start runs, because Verilator lint grows to about 5 GB
-# beside them. The mutants start runs without looking at memory, so they
-# wait for the lint to end.
+# free while they start runs, and the mutants start runs without looking at
+# memory, so they wait for the lint to end. On many cores the lint runs
+# ahead of make test-sim in its lane, because Verilator lint of the top
+# grows to about 5 GB and was killed for memory beside simulator runs of up
+# to 4.9 GB and the coverage build.
 CHECK_WIDE        := $(shell (( $(JOBS) >= 6 )) && echo yes)
 ifeq ($(CHECK_WIDE),yes)
-CHECK_LANES       ?= test-sim,mutants coverage lint elab formal schedule
+CHECK_LANES       ?= lint,test-sim,mutants coverage elab formal schedule
 else
 CHECK_LANES       ?= test-sim,mutants lint,schedule,elab,formal,coverage
 endif
