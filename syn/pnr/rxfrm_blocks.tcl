@@ -30,7 +30,9 @@ set core_top    [expr {double([$core yMax]) / $dbu}]
 # =============================================================================
 # Block sizes
 # =============================================================================
-foreach name {u_corr u_find u_lock u_shift u_pilot u_words} {
+set names {u_corr u_find u_lock u_shift u_pilot u_words}
+
+foreach name $names {
   set inst [$block findInst $name]
   if {$inst eq "NULL"} {
     utl::error FLW 1 "rxfrm_blocks: no block $name in [$block getName]"
@@ -83,7 +85,6 @@ put u_pilot [expr {$shift_x - $channel - $width(u_pilot)}] [expr {$shift_y + $ch
 # =============================================================================
 # Blocks that overlap each other or leave the core mean that the die is too
 # small for this plan, so the run stops here.
-set names {u_corr u_find u_lock u_shift u_pilot u_words}
 foreach name $names {
   set box [[$block findInst $name] getBBox]
   set x0($name) [$box xMin]
