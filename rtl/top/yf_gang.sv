@@ -307,14 +307,15 @@ module yf_gang
   // The state is registered from the values that the pair records load, so
   // that it equals the rule on own_2_r and partner_r in every cycle and the
   // direction runs leave the unit through a few gates only.
+  pair_state_t pair_state_nxt;
   pair_state_t pair_state_r;
   logic        formed_r;
   logic        own_primary_r;
   logic        partner_primary_r;
 
-  assign formed      = pair_state_r.formed;
-  assign pair_tx_run = pair_state_r.tx_run;
-  assign pair_rx_run = pair_state_r.rx_run;
+  assign pair_state_nxt = pair_state(own_1_r[RECORD_W-1:LINE_W], partner_nxt[RECORD_W-1:LINE_W],
+                                     formed, own_2_r.primary, partner_r.primary);
+  assign formed         = pair_state_r.formed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,8 +324,7 @@ module yf_gang
       own_primary_r     <= 1'b0;
       partner_primary_r <= 1'b0;
     end else begin
-      pair_state_r <= pair_state(own_1_r[RECORD_W-1:LINE_W], partner_nxt[RECORD_W-1:LINE_W], formed,
-                                 own_2_r.primary, partner_r.primary);
+      pair_state_r      <= pair_state_nxt;
       formed_r          <= formed;
       own_primary_r     <= own_2_r.primary;
       partner_primary_r <= partner_r.primary;
@@ -371,10 +371,52 @@ module yf_gang
     end
   end
 
+  // A break of a formed pair stops both pair directions for four cycles as
+  // well, counted in the pair view and so alike in both instances. A role
+  // swap of both instances breaks the pair view for one cycle only, and a
+  // stop that short sent a stray beat on both lines.
+  localparam int unsigned BREAK_STOP_CYCLES = ENABLE_STOP_CYCLES;
+
+  // The pair runs are registered from the next pair state and stop count, so
+  // that they equal their rule in every cycle.
+  logic [$clog2(BREAK_STOP_CYCLES+1)-1:0] break_count_r;
+  logic [$clog2(BREAK_STOP_CYCLES+1)-1:0] break_count_nxt;
+  logic                                   break_clear;
+  logic                                   pair_open_r;
+  logic                                   pair_tx_run_r;
+  logic                                   pair_rx_run_r;
+
+  always_comb begin
+    break_count_nxt = break_count_r;
+    if (formed_r && !formed) begin
+      break_count_nxt = ($bits(break_count_r))'(BREAK_STOP_CYCLES - 1);
+    end else if (break_count_r != '0) begin
+      break_count_nxt = break_count_r - 1'b1;
+    end
+  end
+
+  assign break_clear = (break_count_nxt == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      break_count_r <= '0;
+      pair_open_r   <= 1'b0;
+      pair_tx_run_r <= 1'b0;
+      pair_rx_run_r <= 1'b0;
+    end else begin
+      break_count_r <= break_count_nxt;
+      pair_open_r   <= pair_state_nxt.formed && break_clear;
+      pair_tx_run_r <= pair_state_nxt.tx_run && break_clear;
+      pair_rx_run_r <= pair_state_nxt.rx_run && break_clear;
+    end
+  end
+
+  assign pair_tx_run   = pair_tx_run_r;
+  assign pair_rx_run   = pair_rx_run_r;
   assign o_gang        = gang_enable;
   assign o_secondary   = !own_2_r.primary;
   assign o_tx_run      = !enable_stop_r && (o_gang ? pair_tx_run : i_tx_run);
-  assign o_rx_line_run = !enable_stop_r && i_rx_run && (!o_gang || formed);
+  assign o_rx_line_run = !enable_stop_r && i_rx_run && (!o_gang || pair_open_r);
   assign o_rx_run      = !enable_stop_r && (o_gang ? pair_rx_run : i_rx_run);
   assign o_count_clear = o_gang;
 
@@ -702,6 +744,18 @@ module yf_gang
       partner_primary_r
   ))
   else $error("yf_gang: registered pair state differs from the pair records");
+
+  a_pair_runs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      {pair_open_r, pair_tx_run_r, pair_rx_run_r} ==
+      ({formed, pair_state_r.tx_run, pair_state_r.rx_run} & {3{break_count_r == '0}}))
+  else $error("yf_gang: registered pair runs differ from the pair state and break stop");
+
+  a_break_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && formed_r && !formed |->
+      (!pair_open_r && !pair_tx_run && !pair_rx_run) [* BREAK_STOP_CYCLES])
+  else $error("yf_gang: a pair direction runs within the stop after a break");
 
   a_enable_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
