@@ -11,10 +11,12 @@ module tb_gang;
   localparam int unsigned SIDES     = 2;
   localparam int unsigned PAIR_W    = SIDES * BEAT_W;
 
-  // A register change reaches the pair view two cycles later, and the
-  // exchange delays line TX by two more.
+  // A register change reaches the pair view two cycles later (interface
+  // 11.1), and the exchange delays line TX by two more (11.3). A break of a
+  // formed pair stops both directions for four cycles (11.2).
   localparam int unsigned PAIR_VIEW_CYCLES  = 2;
   localparam int unsigned EXCHANGE_CYCLES   = 2;
+  localparam int unsigned BREAK_STOP_CYCLES = 4;
   localparam int unsigned RESET_SKEW_CYCLES = 3;
   localparam int unsigned RESET_CYCLES      = 4;
 
@@ -448,6 +450,8 @@ module tb_gang;
   bit     single_reset;
   bit     pair_tx;
   bit     pair_rx;
+  bit     pair_was_formed;
+  longint break_end;
   longint skew_until;
 
   task automatic rx_log(input string what, input longint at);
@@ -502,25 +506,49 @@ module tb_gang;
     else u_line_s.stop_allowed <= 1'b0;
   endtask
 
-  task automatic pair_update(input int side, input bit gang_written, input longint at);
-    bit tx_now;
-    bit rx_now;
-    bit alone_now;
+  // A start at the end of the stop of a break is applied in its own cycle,
+  // because the lines still run until the break reaches the pair view, and
+  // the line monitors must see them fall first.
+  task automatic tx_start(input longint start, input bit delayed);
+    if (delayed) while (cycle < start) @(posedge clk);
+    u_host.run_started = 1'b0;
+    u_host.gap_budget  = 0;
+    segment <= segment + 1;
+    u_line_p.stop_allowed <= 1'b0;
+    u_line_s.stop_allowed <= 1'b0;
+    u_line_p.start_cycle <= start + EXCHANGE_CYCLES;
+    u_line_s.start_cycle <= start + EXCHANGE_CYCLES;
+  endtask
 
-    tx_now = pair_formed() && side_tx(PRIMARY) && side_tx(SECONDARY);
-    rx_now = pair_formed() && side_rx(PRIMARY) && side_rx(SECONDARY);
+  task automatic pair_update(input int side, input bit gang_written, input longint at);
+    bit     tx_now;
+    bit     rx_now;
+    bit     alone_now;
+    bit     formed_now;
+    longint tx_view;
+
+    formed_now = pair_formed();
+    tx_now = formed_now && side_tx(PRIMARY) && side_tx(SECONDARY);
+    rx_now = formed_now && side_rx(PRIMARY) && side_rx(SECONDARY);
     alone_now = side_up[side] && !side_present(side) && side_tx(side);
+
+    // A break of a formed pair stops both directions for four cycles of the
+    // pair view, or until the pair forms again if later.
+    if (pair_was_formed && !formed_now) break_end = at + PAIR_VIEW_CYCLES + BREAK_STOP_CYCLES;
+    pair_was_formed = formed_now;
+    tx_view = at + PAIR_VIEW_CYCLES;
 
     if (rx_now != pair_rx) rx_log(rx_now ? "start" : "stop", at + PAIR_VIEW_CYCLES);
     if (!rx_now && pair_rx) allow_rx_drop(at + PAIR_VIEW_CYCLES + 4);
     if (tx_now && !pair_tx) begin
-      u_host.run_started = 1'b0;
-      u_host.gap_budget  = 0;
-      segment <= segment + 1;
-      u_line_p.stop_allowed <= 1'b0;
-      u_line_s.stop_allowed <= 1'b0;
-      u_line_p.start_cycle <= at + PAIR_VIEW_CYCLES + EXCHANGE_CYCLES;
-      u_line_s.start_cycle <= at + PAIR_VIEW_CYCLES + EXCHANGE_CYCLES;
+      if (break_end > tx_view) begin
+        tx_view = break_end;
+        fork
+          tx_start(tx_view, 1'b1);
+        join_none
+      end else begin
+        tx_start(tx_view, 1'b0);
+      end
     end
     if (!tx_now && pair_tx) begin
       u_line_p.stop_allowed <= 1'b1;
@@ -1528,6 +1556,8 @@ module tb_gang;
     runs = 0;
     rx_drop_until = -1;
     single_reset = 1'b0;
+    pair_was_formed = 1'b0;
+    break_end = -1;
     released = 1'b0;
     checked_cycles = 0;
     skew_until = 0;
