@@ -1542,6 +1542,236 @@ module tb_gang;
   endtask
 
   // ===========================================================================
+  // role_swap: both roles exchanged while the pair transmits
+  // ===========================================================================
+  // Braided transmit only, the host offering a beat in every cycle. The swap
+  // writes have their access phases A (the earlier) and A + apart. The pair
+  // view breaks in A + 3, the lines fall in A + 4, and the pair transmit
+  // direction starts again in S = max(A + 3 + 4, A + apart + 3). Each line
+  // then rises by S + 16 + 2 with the first beat of a frame of its new role.
+  localparam int unsigned WRITE_VIEW_CYCLES = 1 + PAIR_VIEW_CYCLES;  // A+3, interface 11.1
+  localparam int unsigned TX_RISE_CYCLES    = 16;                    // interface 6.2
+  localparam int unsigned SWAP_LINE_CYCLE   = 702;
+  localparam int unsigned SWAP_FRAMES       = 2;
+  localparam int unsigned SWAP_FRAME_BEATS  = 1190;                  // braided, interface 3.2
+
+  // FAW of the primary and its data bits 0 to 127, interface 3.1 and 3.2
+  localparam int unsigned           LINE_FAW_W = 128;
+  localparam logic [LINE_FAW_W-1:0] LINE_FAW   = 128'h2A6774B1_BDAD9238_5F2B9A27_8A18207F;
+
+  function automatic logic [LINE_FAW_W-1:0] beat_faw(input beat_t beat);
+    logic [LINE_FAW_W-1:0] word;
+    for (int d = 0; d < LINE_FAW_W; d++) word[d] = beat[256*(d/248)+8+(d%248)];
+    return word;
+  endfunction
+
+  function automatic logic [LINE_FAW_W-1:0] role_faw(input bit primary_role);
+    return primary_role ? LINE_FAW : ~LINE_FAW;
+  endfunction
+
+  // access phase of the last GANG write on each port, seen on the bus
+  longint gang_write_cycle[SIDES];
+
+  always @(posedge clk)
+    for (int side = 0; side < SIDES; side++)
+      if (apb_psel[side] && apb_penable[side] && apb_pwrite[side] && apb_pready[side] === 1'b1 &&
+          apb_paddr[side] == REG_GANG)
+        gang_write_cycle[side] <= cycle;
+
+  // Sets up the write so that its access phase falls in cycle access.
+  task automatic write_in_cycle(input int side, input logic [APB_ADDR_W-1:0] addr,
+                                input logic [31:0] data, input longint access);
+    @(posedge clk);
+    #1;
+    check(cycle < access, $sformatf("write of the %s planned for cycle %0d, reached in cycle %0d",
+                                    side_name(side), access, cycle));
+    while (cycle + 1 < access) begin
+      @(posedge clk);
+      #1;
+    end
+    reg_write(side, addr, data);
+  endtask
+
+  // Called after the write that starts the pair transmit direction.
+  task automatic role_lines_up(output longint rise);
+    longint rise_bound;
+    rise_bound = access_cycle(PRIMARY) + WRITE_VIEW_CYCLES + TX_RISE_CYCLES + EXCHANGE_CYCLES;
+    do @(posedge clk); while (line_tx_valid[PRIMARY] !== 1'b1 && cycle < rise_bound);
+    rise = cycle;
+    check(line_tx_valid[PRIMARY] === 1'b1 && line_tx_valid[SECONDARY] === 1'b1, $sformatf(
+          "lines not both valid in cycle %0d, bound %0d: primary %b, secondary %b", cycle,
+          rise_bound, line_tx_valid[PRIMARY], line_tx_valid[SECONDARY]));
+    for (int side = 0; side < SIDES; side++)
+      check(beat_faw(line_tx_data[side]) === role_faw(gang_shadow[side][GANG_PRIMARY]), $sformatf(
+            "first line beat of the %s in cycle %0d carries 0x%h in the FAW bits", side_name(side),
+            cycle, beat_faw(line_tx_data[side])));
+    $display("lines valid from cycle %0d", rise);
+  endtask
+
+  // Both lines from the call until the frame start SWAP_FRAMES frames after
+  // the restart: high up to the break in the pair view, low from the cycle
+  // after, one rise in the same cycle on both within the bound, a FAW of
+  // the new role at every frame start and high in every cycle after the rise.
+  task automatic role_watch(input string name, input longint view, input longint start,
+                            input longint rise_bound, input int new_primary,
+                            output longint rise_out);
+    longint      rise     [SIDES];
+    int unsigned falls    [SIDES];
+    int unsigned high     [SIDES];
+    int unsigned starts   [SIDES];
+    longint      end_cycle;
+    bit          valid;
+    int unsigned beat;
+
+    for (int side = 0; side < SIDES; side++) begin
+      rise[side]   = -1;
+      falls[side]  = 0;
+      high[side]   = 0;
+      starts[side] = 0;
+    end
+    end_cycle = -1;
+    forever begin
+      @(posedge clk);
+      for (int side = 0; side < SIDES; side++) begin
+        valid = line_tx_valid[side] === 1'b1;
+        if (cycle <= view) begin
+          if (!valid)
+            check(1'b0, $sformatf("%s: line of the %s low in cycle %0d before the break in %0d",
+                                  name, side_name(side), cycle, view));
+        end else if (rise[side] < 0) begin
+          if (valid) begin
+            rise[side] = cycle;
+            check(cycle > start, $sformatf(
+                  "%s: line of the %s sent a beat in cycle %0d, within the stop that ends with the start in %0d",
+                  name, side_name(side), cycle, start));
+          end else if (cycle >= rise_bound) begin
+            check(1'b0, $sformatf("%s: line of the %s still low in cycle %0d, bound %0d", name,
+                                  side_name(side), cycle, rise_bound));
+            rise[side] = cycle;
+            falls[side]++;
+          end
+        end else if (!valid) begin
+          if (falls[side] == 0)
+            check(1'b0, $sformatf("%s: line of the %s fell again in cycle %0d after its rise in %0d",
+                                  name, side_name(side), cycle, rise[side]));
+          falls[side]++;
+        end
+        if (rise[side] >= 0 && valid) begin
+          high[side]++;
+          beat = int'((cycle - rise[side]) % SWAP_FRAME_BEATS);
+          if (beat == 0) begin
+            starts[side]++;
+            check(beat_faw(line_tx_data[side]) === role_faw(side == new_primary), $sformatf(
+                  "%s: line beat of the %s in cycle %0d, %0d frames after its rise, carries 0x%h in the FAW bits, expected the %s",
+                  name, side_name(side), cycle, (cycle - rise[side]) / SWAP_FRAME_BEATS,
+                  beat_faw(line_tx_data[side]), side == new_primary ? "FAW" : "complement"));
+          end
+        end
+      end
+      if (rise[PRIMARY] >= 0 && rise[SECONDARY] >= 0) begin
+        if (end_cycle < 0)
+          end_cycle = (rise[PRIMARY] > rise[SECONDARY] ? rise[PRIMARY] : rise[SECONDARY]) +
+              SWAP_FRAMES * SWAP_FRAME_BEATS;
+        if (cycle >= end_cycle) break;
+      end
+    end
+
+    check(rise[PRIMARY] == rise[SECONDARY], $sformatf("%s: lines rose in cycles %0d and %0d", name,
+                                                      rise[PRIMARY], rise[SECONDARY]));
+    for (int side = 0; side < SIDES; side++) begin
+      check(rise[side] <= rise_bound, $sformatf("%s: line of the %s rose in cycle %0d, bound %0d",
+                                                name, side_name(side), rise[side], rise_bound));
+      check(falls[side] == 0 && high[side] == SWAP_FRAMES * SWAP_FRAME_BEATS + 1, $sformatf(
+            "%s: line of the %s high in %0d of the %0d cycles from its rise, %0d falls", name,
+            side_name(side), high[side], end_cycle - rise[side] + 1, falls[side]));
+      check(starts[side] == SWAP_FRAMES + 1, $sformatf(
+            "%s: %0d frame starts of the %s checked, expected %0d", name, starts[side],
+            side_name(side), SWAP_FRAMES + 1));
+    end
+    $display("%s: lines low from cycle %0d, start in %0d, rise in %0d and %0d, bound %0d", name,
+             view + 1, start, rise[PRIMARY], rise[SECONDARY], rise_bound);
+    rise_out = rise[PRIMARY];
+  endtask
+
+  // Swaps the roles by GANG writes with the access phase of later_side apart
+  // cycles after that of the other port.
+  task automatic role_swap(input string name, input longint access, input int later_side,
+                           input int unsigned apart, output longint rise);
+    logic   [31:0] gang_new     [SIDES];
+    longint        access_wanted[SIDES];
+    logic   [31:0] status;
+    int            new_primary;
+    longint        view;
+    longint        start;
+    longint        rise_bound;
+
+    new_primary = gang_shadow[PRIMARY][GANG_PRIMARY] ? SECONDARY : PRIMARY;
+    for (int side = 0; side < SIDES; side++) begin
+      gang_new[side] = side == new_primary ? GANG_PRIMARY_ON : GANG_SECONDARY_ON;
+      access_wanted[side] = access + (side == later_side ? apart : 0);
+    end
+    view  = access + WRITE_VIEW_CYCLES;
+    start = view + BREAK_STOP_CYCLES;
+    if (access + apart + WRITE_VIEW_CYCLES > start) start = access + apart + WRITE_VIEW_CYCLES;
+    rise_bound = start + TX_RISE_CYCLES + EXCHANGE_CYCLES;
+    $display("%s: GANG writes in cycles %0d and %0d, u_%s becomes primary", name,
+             access_wanted[PRIMARY], access_wanted[SECONDARY], side_name(new_primary));
+
+    fork
+      begin
+        fork
+          write_in_cycle(PRIMARY, REG_GANG, gang_new[PRIMARY], access_wanted[PRIMARY]);
+          write_in_cycle(SECONDARY, REG_GANG, gang_new[SECONDARY], access_wanted[SECONDARY]);
+        join
+        #1;
+        for (int side = 0; side < SIDES; side++)
+          check(access_cycle(side) == access_wanted[side] &&
+                gang_write_cycle[side] == access_wanted[side], $sformatf(
+                "%s: GANG write of the %s in access phase %0d (bus %0d), planned %0d", name,
+                side_name(side), access_cycle(side), gang_write_cycle[side],
+                access_wanted[side]));
+
+        // pair state after the restart
+        while (cycle <= rise_bound) @(posedge clk);
+        expect_pair_status($sformatf("after the %s", name), STATUS_PAIR_ALL,
+                           run_status(CTRL_TX_RUN), status);
+        for (int side = 0; side < SIDES; side++)
+          reg_expect(side, $sformatf("GANG after the %s", name), REG_GANG, gang_new[side]);
+      end
+      role_watch(name, view, start, rise_bound, new_primary, rise);
+    join
+  endtask
+
+  task automatic test_role_swap();
+    string  cases;
+    longint rise;
+    longint access;
+
+    if (!$value$plusargs("SWAP_CASES=%s", cases)) cases = "ab";
+    u_host.gap_percent = 0;
+    u_host.enable = 1'b1;
+    pair_form();
+    write_both(REG_CTRL, CTRL_TX_RUN, CTRL_TX_RUN);
+    role_lines_up(rise);
+
+    // every swap at the same beat of a frame, the next after the frames checked
+    access = rise + SWAP_LINE_CYCLE;
+    for (int i = 0; i < cases.len(); i++) begin
+      if (cases[i] == "a") role_swap("swap in one cycle", access, SECONDARY, 0, rise);
+      else if (cases[i] == "b") role_swap("swap one cycle apart", access, SECONDARY, 1, rise);
+      else check(1'b0, $sformatf("unknown case '%s' in +SWAP_CASES", cases.substr(i, i)));
+      access = rise + SWAP_FRAMES * SWAP_FRAME_BEATS + SWAP_LINE_CYCLE;
+    end
+
+    u_line_p.stop_allowed <= 1'b1;
+    u_line_s.stop_allowed <= 1'b1;
+    write_both(REG_CTRL, 0, 0);
+    wait_cycles(PAIR_VIEW_CYCLES + 4);
+    check(line_tx_valid[PRIMARY] === 1'b0 && line_tx_valid[SECONDARY] === 1'b0,
+          "line TX valid after the pair transmit direction stopped");
+  endtask
+
+  // ===========================================================================
   // Test selection, watchdog and verdict
   // ===========================================================================
   initial begin
@@ -1577,6 +1807,7 @@ module tb_gang;
       alone[side] = 1'b0;
       side_rst_n_q[side] = 1'b0;
       last_alarm_status[side] = '0;
+      gang_write_cycle[side] = -1;
     end
     watchdog_limit = 60000;
     if ($value$plusargs("WATCHDOG=%d", watchdog_limit))
@@ -1593,6 +1824,7 @@ module tb_gang;
     case (test)
       "gang": test_gang();
       "reset_pulse": test_reset_pulse();
+      "role_swap": test_role_swap();
       default: check(1'b0, $sformatf("unknown test '%s'", test));
     endcase
 
